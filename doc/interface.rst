@@ -1,0 +1,984 @@
+=========================
+Pozzuoli-MAP interface
+=========================
+
+Pozzuoli-MAP is an ingress match-action pipeline for one 400 Gb/s port group.
+It takes one packet header slice per clock, parses it into a packet header
+vector (PHV), runs it through 12 match-action stages, and hands the edited
+header and a 512-bit metadata word to the traffic manager (TM). Learn and
+digest records leave on an AXI4-Stream port. Software programs the block
+through one AXI4-Lite slave.
+
+The block has one clock, ``i_clk`` (360 MHz), and one synchronous reset,
+``i_rst_n``, asserted low. Every port is sampled and driven on the rising
+edge of ``i_clk``. The package files ``pzl_pkg``, ``pzl_phv_pkg`` and
+``pzl_cfg_pkg`` hold every width, field layout and register offset named
+here, and the testbench imports them.
+
+This document states what is seen at the ports. Behaviour marked *not built*
+is specified here but not yet present in the RTL; the README lists it.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 10 57
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, already synchronized
+   * - ``i_hdr_valid``
+     - in
+     - 1
+     - header slice valid
+   * - ``o_hdr_ready``
+     - out
+     - 1
+     - header slice accepted when ``i_hdr_valid`` is also high
+   * - ``i_hdr_data``
+     - in
+     - 2048
+     - first 256 bytes of the packet, byte *i* in bits ``[8*i+7:8*i]``
+   * - ``i_hdr_byte_count``
+     - in
+     - 9
+     - valid bytes of the slice, 1 to 256
+   * - ``i_hdr_port``
+     - in
+     - 9
+     - ingress port
+   * - ``i_hdr_pkt_len``
+     - in
+     - 14
+     - whole packet length in bytes
+   * - ``i_hdr_timestamp``
+     - in
+     - 48
+     - arrival time stamped by the MAC
+   * - ``o_tm_valid``
+     - out
+     - 1
+     - one packet to the TM
+   * - ``o_tm_hdr``
+     - out
+     - 2048
+     - edited header, byte *i* in bits ``[8*i+7:8*i]``, zero past its length
+   * - ``o_tm_hdr_len``
+     - out
+     - 9
+     - edited header length in bytes, 0 to 256
+   * - ``o_tm_meta``
+     - out
+     - 512
+     - metadata word (``tm_meta_t``)
+   * - ``i_tm_credit``
+     - in
+     - 1
+     - one credit returned by the TM
+   * - ``i_axil_*`` / ``o_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 20-bit address, 32-bit data, ``wstrb`` of 4 bits
+   * - ``o_axis_tvalid``, ``i_axis_tready``
+     - 
+     - 1
+     - digest stream handshake
+   * - ``o_axis_tdata``
+     - out
+     - 128
+     - digest bytes, byte *k* of a beat in bits ``[8*k+7:8*k]``
+   * - ``o_axis_tkeep``
+     - out
+     - 16
+     - valid bytes of the beat, all ones except on the last beat
+   * - ``o_axis_tlast``
+     - out
+     - 1
+     - last beat of a record
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, ``ERR_STATUS & IRQ_EN`` not zero
+
+Header input
+============
+
+A slice is accepted on a clock edge where ``i_hdr_valid`` and
+``o_hdr_ready`` are both high. ``o_hdr_ready`` comes from a register and never
+depends on ``i_hdr_valid`` in the same clock. The source may raise
+``i_hdr_valid`` at any time and need not hold it. ``o_hdr_ready`` is low while
+the block is in reset, before initialization is done, while the ingress is
+disabled (``CTRL.enable`` = 0), while the block holds no TM credit, and in the
+clocks that the pipeline gives to a control slot or a parser re-entry.
+
+Accepting a header takes one credit. The ingress then writes the intrinsic
+metadata into the PHV: the timestamp, the meter time, the ingress port, the
+packet length and the byte count (see `Packet header vector`_). All other
+containers start at zero with their valid bits clear.
+
+A header that breaks the interface rules (byte count 0, byte count above 256,
+or byte count above the packet length) is still accepted and still leaves the
+block exactly once. It is not parsed. Its parser error is ``BAD_HDR`` (4), its
+payload offset is 0, and only the intrinsic containers are valid when it
+enters stage 0. ``ERR_STATUS.bad_hdr`` is set. The byte count container holds
+the value received, truncated to 9 bits.
+
+The meter time is the running maximum of the accepted timestamps under a
+wrap-safe compare: a timestamp *t* replaces the held time *m* when
+``(t - m) mod 2^48`` is below ``2^47``. The held time starts at the first
+accepted timestamp after reset. Meters use the meter time, so a header stamped
+slightly earlier than its predecessor never refills a bucket backwards or
+twice.
+
+Traffic manager port
+====================
+
+Every accepted header leaves on the TM port exactly once, in arrival order,
+as one clock of ``o_tm_valid``. A dropped packet also leaves, with the drop
+bit set in its metadata, so that the TM can free its payload. ``o_tm_valid``
+has no ready. The block sends a packet only while it holds a credit for it,
+because it took that credit when it accepted the header.
+
+Credits work as follows. After reset the block holds no credits. The TM
+grants credits by pulsing ``i_tm_credit``, one credit per clock, both for its
+initial space and whenever it frees a header place. The block holds at most
+4,095 credits. A credit returned while 4,095 are held is dropped and sets
+``ERR_STATUS.credit_overflow``. Full rate needs at least 165 credits.
+
+The TM appends the original packet from byte ``payload_off`` of the metadata,
+because bytes that the parser did not extract are not carried through the
+pipeline.
+
+When the block alone is reset, the headers in flight are lost. The TM must
+then discard the payload of every header that it has not yet received back,
+and grant credits again only for places that are free. The block cannot tell
+new packets from old ones, because the metadata carries no tag and the TM
+pairs headers with payloads by order.
+
+Metadata word
+-------------
+
+``o_tm_meta`` is ``tm_meta_t``. Fields are listed from bit 0 upwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Source
+   * - 8:0
+     - ``egress_port``
+     - container H88 bits 8:0
+   * - 16:9
+     - ``queue``
+     - container B63
+   * - 17
+     - ``drop``
+     - container B62 bit 0
+   * - 33:18
+     - ``mirror``
+     - container H87
+   * - 49:34
+     - ``mcast``
+     - container H86
+   * - 57:50
+     - ``color``
+     - container B61
+   * - 65:58
+     - ``digest_type``
+     - container B60
+   * - 113:66
+     - ``timestamp``
+     - {H95, W63}
+   * - 122:114
+     - ``in_port``
+     - H93 bits 8:0
+   * - 136:123
+     - ``pkt_len``
+     - H92 bits 13:0
+   * - 145:137
+     - ``byte_count``
+     - H91 bits 8:0
+   * - 154:146
+     - ``payload_off``
+     - H89 bits 8:0
+   * - 163:155
+     - ``emitted_len``
+     - edited header length, equal to ``o_tm_hdr_len``
+   * - 164
+     - ``truncated``
+     - the emitted headers were longer than 256 bytes
+   * - 172:165
+     - ``parse_err``
+     - H90 bits 7:0
+   * - 184:173
+     - ``bank``
+     - bit *k* is the configuration bank that stage *k* used for the packet
+   * - 255:185
+     - reserved
+     - zero
+   * - 511:256
+     - ``user``
+     - W48 to W55, W48 in bits 287:256
+
+The fields are read from the containers whatever their valid bits.
+
+Packet header vector
+====================
+
+The PHV has 224 containers, each with a valid bit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Containers
+     - Width
+     - Index in selects
+     - PHV bytes
+   * - B0 to B63
+     - 8
+     - 0 to 63
+     - 0 to 63
+   * - H0 to H95
+     - 16
+     - 64 to 159
+     - 64 to 255
+   * - W0 to W63
+     - 32
+     - 160 to 223
+     - 256 to 511
+
+A container select is 8 bits. Selects 224 to 255 name no container, read as
+zero and write nothing. The PHV bytes number the 4,096 bits from the least
+significant end: container H\ *i* occupies bytes 64+2\ *i* (its low byte) and
+65+2\ *i*, and W\ *i* occupies bytes 256+4\ *i* (low byte) to 259+4\ *i*.
+
+A multi-byte field moves between the packet and a container in network
+order. The first packet byte goes to the most significant byte of the
+container, and the deparser emits the most significant byte first.
+
+Fixed containers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Container
+     - Content
+     - Written by
+   * - W63, H95
+     - timestamp bits 31:0 and 47:32
+     - ingress
+   * - W62, H94
+     - meter time bits 31:0 and 47:32
+     - ingress
+   * - H93
+     - ingress port
+     - ingress
+   * - H92
+     - packet length
+     - ingress
+   * - H91
+     - byte count
+     - ingress
+   * - H90
+     - parser error code
+     - parser
+   * - H89
+     - payload offset
+     - parser
+   * - H88, H87, H86
+     - egress port, mirror session, multicast group
+     - program
+   * - B63, B62, B61, B60
+     - queue, flags (bit 0 drop), color, digest type
+     - program
+   * - W48 to W55
+     - user metadata to the TM
+     - program
+
+The ingress and parser containers are valid on every packet.
+
+Parser
+======
+
+The parser runs a state machine over the header slice. Its state is an 8-bit
+parse state, a byte offset and a lookahead offset. A packet starts with the
+state and lookahead offset of ``PARSER_CFG`` and offset 0.
+
+One transition does the following:
+
+1. The lookahead is the 4 bytes at ``offset + lookahead_offset``, the first of
+   them in bits 31:24. A byte at or beyond the byte count reads as zero, and
+   so does a byte beyond 255.
+2. The key ``{state, lookahead}`` is searched in the 256-entry parse TCAM. An
+   entry matches when it is valid and ``(key ^ value) & mask`` is zero for the
+   state and the lookahead. The lowest matching index wins.
+3. No match ends the parse with error ``TCAM_MISS`` (1) and the payload offset
+   at the current offset.
+4. The entry's extractions are checked. An enabled extraction copies the
+   container's width in bytes (1, 2 or 4) from ``offset + extract.offset`` of
+   the slice into container ``extract.cont`` and sets its valid bit. If any
+   enabled extraction reaches past the byte count
+   (``offset + extract.offset + width > byte_count``), or if
+   ``offset + advance > byte_count``, the parse ends with error ``SHORT`` (2),
+   none of this transition's extractions is written, and the payload offset is
+   the current offset.
+5. Otherwise all enabled extractions are written. Two extractions to the same
+   container are resolved in favour of the higher extraction index. Then
+   ``offset += advance``, ``state = next_state`` and
+   ``lookahead_offset = next_la_off``.
+6. If the entry's ``done`` bit is set, the parse ends without error and the
+   payload offset is the new offset.
+
+A later transition overwrites a container written by an earlier one. The
+parse ends with error ``DEPTH`` (3), and the payload offset at the current
+offset, when the mode's number of transitions has run without ``done``: 8 in
+shallow mode and 16 in deep mode (``CTRL.deep``).
+
+On every packet the parser writes its error code into H90 and the payload
+offset into H89 and sets both valid bits. A packet with error code 0 had a
+clean parse. Errors never stop the packet.
+
+The parse depth changes only while the pipeline is idle (see `Refused
+operations`_). Parser entries are written through the configuration ring.
+A packet in flight may see either version of an entry that changes, so a
+parse graph is changed while the ingress is disabled or in entries that
+traffic cannot reach.
+
+Match-action stages
+===================
+
+Stage *k* (0 to 11) holds one logical table. A 4-bit next-table value rides
+with each packet. It starts at ``CTRL.first_table``. Stage *k* runs its table
+for a packet only when the stage is enabled in the packet's configuration bank
+and the packet's next-table value equals *k*. The value 15 ends table
+execution. A stage that does not run changes neither the PHV, nor the
+next-table value, nor any state, and the packet spends the same clocks in it.
+
+Banks
+-----
+
+Every banked stage register exists twice. Packets use the active bank, and
+the configuration ring reads and writes the shadow bank. When a flip marker
+whose stage mask has bit *k* set enters stage *k*, the stage swaps its banks,
+and every packet behind the marker uses the new active bank in that stage.
+Bit *k* of a packet's ``bank`` metadata field is the bank it used in stage
+*k*. Both banks are zero after reset, and bank 0 is active.
+
+Match kinds
+-----------
+
+``TABLE_CTRL.kind`` selects exact (0), ternary (1), exact with ternary on miss
+(2) or keyless (3). Ternary match is *not built*, and until it is a ternary
+lookup misses.
+
+Exact match
+-----------
+
+The exact key is 128 bits. Key byte *j* (bits ``8j+7:8j``) is PHV byte
+``EXACT_KEY_SEL[j]`` for *j* below ``EXACT_KEY.len`` and zero above it. A
+length above 16 counts as 16.
+
+The table has two ways of 2,048 rows, each row holding two entries, plus a
+stash of 4 entries per bank. An entry (``exact_entry_t``, 160 bits) is
+``{valid, res_idx[13:0], ad_addr[11:0], action[4:0], key[127:0]}`` with the key
+in the low bits. An entry hits when it is valid and its key equals the packet's
+key in all 128 bits.
+
+The row of way *w* is ``(crc_w(key ^ {4{seed_w}}) & row_mask_w) | row_base_w``
+taken over the low 11 bits. ``crc_w`` is a 32-bit CRC with polynomial
+``0x04C11DB7`` for way 0 and ``0x1EDC6F41`` for way 1, register start value 0,
+no reflection and no final inversion, fed the 128 input bits from bit 127 down
+to bit 0::
+
+    crc = 0
+    for i = 127 downto 0:
+        feedback = crc[31] ^ in[i]
+        crc = (crc << 1) ^ (feedback ? poly : 0)
+
+A lookup reads row *r0* of way 0, row *r1* of way 1 and the stash of the
+packet's bank, and the first hit in the order way 0 entry 0, way 0 entry 1,
+way 1 entry 0, way 1 entry 1, stash entries 0 to 3 wins.
+
+Result
+------
+
+On a hit the action id, action-data address and resource index come from the
+entry, predicate bit ``hit`` is 1, and the next-table value becomes
+``NEXT_TABLE.hit``. On a miss, and always for a keyless table, they come from
+``MISS_ACTION`` and ``MISS_RESOURCE``, ``hit`` is 0, and the next-table value
+becomes ``NEXT_TABLE.miss``. Resource indices address counters, meters and
+register cells (*not built*).
+
+Actions
+-------
+
+The stage reads the 256-bit action-data word at the action-data address and
+instruction *action id* of its 32 instructions. An instruction has one slot
+per container, 224 in all, in container index order. A slot
+(``vliw_slot_t``, 40 bits, ``op`` in bits 3:0) writes ``dst = op(A, B)`` into
+its own container, with *w* the container's width:
+
+* A is container ``a_sel`` of the same width group (B, H or W), zero when
+  ``a_sel`` is past the group's end.
+* B is chosen by ``b_src``: action-data field ``b_field`` (bits
+  ``w*f+w-1:w*f`` with *f* = ``b_field`` modulo 256/*w*), the immediate
+  ``imm`` sign-extended from 16 bits and cut to *w*, the slot's own
+  container, or zero.
+* The predicate: when ``pred_en`` is set the slot runs only when predicate
+  bit ``pred_idx`` differs from ``pred_inv``. Predicate bits are 0 ``hit``,
+  1 the gateway result (*not built*, reads 0), 2 and 3 the outputs of SALU 0
+  and 1 (*not built*, read 0).
+
+All operands are read from the PHV as it entered the action phase, so slots
+never see each other's results. A slot that runs with an operation other than
+``NOP`` sets its container's valid bit, except ``INVALID``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - Name
+     - Result (unsigned, modulo 2^w)
+   * - 0
+     - ``NOP``
+     - no write
+   * - 1
+     - ``SET``
+     - B
+   * - 2
+     - ``COPY``
+     - A
+   * - 3
+     - ``ADD``
+     - A + B
+   * - 4
+     - ``SUB``
+     - A - B
+   * - 5
+     - ``SADD``
+     - A + B, saturating at 2^w - 1
+   * - 6
+     - ``MIN``
+     - min(A, B)
+   * - 7
+     - ``MAX``
+     - max(A, B)
+   * - 8, 9, 10
+     - ``AND``, ``OR``, ``XOR``
+     - A & B, A | B, A ^ B
+   * - 11
+     - ``NOT``
+     - ~A
+   * - 12
+     - ``SHL``
+     - A << B, zero when B is *w* or more
+   * - 13
+     - ``SHR``
+     - A >> B (logical), zero when B is *w* or more
+   * - 14
+     - ``DEPOSIT``
+     - ``(rotl(A, r) & m) | (dst & ~m)``, with *r* = ``imm[4:0]`` modulo *w*,
+       *m* the ones from bit ``imm[9:5]`` to bit ``imm[14:10]`` inclusive
+       (none when the low bit is above the high bit, bits at *w* and above
+       ignored); B is not used
+   * - 15
+     - ``INVALID``
+     - clears the container's valid bit, data unchanged
+
+A stage that does not run executes no slot.
+
+Stateful ALUs, counters and meters (*not built*)
+------------------------------------------------
+
+Each stage has two SALUs of 16K x 32 bits, 8K counter pairs and 1K meters.
+Their indices come from the match result (the resource index), never from
+action data, so that the read can start as soon as the result is selected.
+A row is read, modified and written back once per clock, and a packet or a
+control access that follows another to the same row at any distance up to the
+row's read-to-write distance sees the earlier update by forwarding, never by
+a stall. The meter spans more clocks than the stage's action phase. Its color
+is written into the PHV of the same packet before the packet leaves the
+stage's output register two clocks late, through a side path of the stage's
+delay line, and the first stage to see the color is stage *k*+1 in every
+dependency setting.
+
+A meter row holds the token state and the profile (rates and burst sizes). A
+control write to a meter row replaces the whole row, and the packets behind it
+use the new row in full, profile included, also for the refill that they
+compute before the loop. A packet's write-back carries the row it computed
+from, so a profile written by control is never overwritten by an older copy.
+
+Deparser
+========
+
+The deparser program is a list of 128 emit entries
+(``emit_entry_t``: ``enable``, ``cond``, ``cont``). In list order, an enabled
+entry whose ``cond`` container is valid emits the bytes of container ``cont``,
+most significant byte first, after the bytes emitted before it. The edited
+header is the emitted bytes, cut at 256 bytes. ``emitted_len`` is the number of
+bytes kept, and ``truncated`` is set when bytes were cut. Bytes of
+``o_tm_hdr`` at and above ``emitted_len`` are zero.
+
+Digests
+=======
+
+A packet whose digest type container (B60) holds a value *t* from 1 to 8
+produces a digest record from field list *t* - 1. Other values produce none.
+The record is a 16-byte head followed by the field bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0
+     - *t*
+   * - 1
+     - number of field bytes
+   * - 2, 3
+     - ingress port, most significant byte first
+   * - 4 to 9
+     - timestamp, most significant byte first
+   * - 10 to 15
+     - zero
+   * - 16 onwards
+     - each enabled field of the list in list order, its container's bytes
+       most significant first
+
+A record of *L* bytes leaves as ``ceil(L/16)`` beats. Record byte *n* is byte
+``n mod 16`` of beat ``n / 16``. ``o_axis_tlast`` marks the last beat, whose
+``tkeep`` has its low ``L - 16*(beats-1)`` bits set. The stream follows the
+AXI4-Stream rules: once ``tvalid`` is high, it and the beat stay unchanged
+until ``tready`` is high.
+
+Records pass a token bucket and a FIFO of 16 records. The bucket holds up to
+``BURST * 65536`` units and is zero after reset. At every clock edge, if a
+record arrives, the bucket holds at least 65,536 units and the FIFO holds
+fewer than 16 records, the record enters the FIFO, 65,536 units are taken
+and ``RATE`` units are added; otherwise ``RATE`` units are added. The bucket
+never exceeds its cap. A record that finds fewer than 65,536 units is dropped
+and counted in ``DROP_TOKEN``. A record that finds tokens but a full FIFO is
+dropped and counted in ``DROP_FULL``. A record leaving the FIFO at the same
+edge frees its place only after that edge. Every drop sets
+``ERR_STATUS.digest_drop``. Packets are never delayed by digests, and the
+records that leave are, in order, exactly those accepted.
+
+Control plane
+=============
+
+AXI4-Lite
+---------
+
+The slave has one read and one write in flight. A write is taken when both its
+address and its data have arrived, and the slave can take a new write every
+second clock. ``wstrb`` other than ``4'hF`` writes nothing and answers SLVERR.
+Reads and writes of addresses that no register answers, and writes to
+read-only registers, answer SLVERR and change nothing. Reads and writes are
+independent, and a read is answered while a write is held.
+
+Global registers (``0x00000``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - ``0x505A4C01``
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - [0] ingress enable, [1] deep parse mode, [7:4] first table
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - [0] init done, [1] idle, [2] command busy, [3] flip pending
+   * - 0x00C
+     - ``ERR_STATUS``
+     - W1C
+     - [0] refused, [1] unclaimed command, [2] credit overflow, [3] bad header,
+       [4] digest drop, [5] bad command
+   * - 0x010
+     - ``IRQ_EN``
+     - RW
+     - [5:0] interrupt enable per ``ERR_STATUS`` bit
+   * - 0x014
+     - ``REFUSED``
+     - RO
+     - [15:0] refused writes, saturating
+   * - 0x018
+     - ``CREDITS``
+     - RO
+     - [11:0] credits held
+   * - 0x01C
+     - ``IN_FLIGHT``
+     - RO
+     - [15:0] slots of any kind in the pipeline
+   * - 0x020
+     - ``PKT_IN``
+     - RO
+     - headers accepted, wrapping
+   * - 0x024
+     - ``PKT_OUT``
+     - RO
+     - packets sent to the TM, wrapping
+   * - 0x100
+     - ``CMD``
+     - RW
+     - [2:0] op, [7:4] table, [11:8] stage; a write issues the command
+   * - 0x104
+     - ``CMD_ADDR``
+     - RW
+     - [15:0] table address, or [11:0] stage mask for a flip
+   * - 0x108
+     - ``CMD_STATUS``
+     - RO
+     - [0] busy, [1] last command unclaimed
+   * - 0x200 to 0x25C
+     - ``STAGING[0..23]``
+     - RW
+     - entry data, word *i* is data bits ``32i+31:32i``
+
+``STATUS.idle`` is set when no slot of any kind is in the pipeline and
+``o_hdr_ready`` is low, so that no header can be accepted in the same clock.
+Software disables the ingress and waits for ``idle`` before changing the parse
+depth or a dependency setting.
+
+Indirect table access
+---------------------
+
+Software writes the entry into the staging registers, the target address into
+``CMD_ADDR`` and the command into ``CMD``. The command ops are write (1), read
+(2), read-and-clear (3) and flip (4). The block copies the staging registers,
+the address and the command into a control slot, which enters the pipeline
+ahead of waiting headers. Writes are posted. A read or a flip is outstanding
+until its slot reaches the deparser, which returns a read's data into the
+staging registers. ``CMD_STATUS.busy`` is set from the write of ``CMD`` until
+the slot has entered the pipeline and, for a read or a flip, until it has
+returned.
+
+While ``busy`` is set, a write to ``CMD``, ``CMD_ADDR`` or a staging register
+is held: the slave takes it, but applies it and answers only when ``busy``
+clears. Software therefore never loses an entry by issuing commands back to
+back, and a returning read never overwrites staging that software is
+refilling. A command whose op, stage or table is not listed answers SLVERR and
+sets ``ERR_STATUS.bad_cmd``. A control slot that no unit executes
+(for example a table that is not built) sets ``ERR_STATUS.unclaimed`` and
+``CMD_STATUS.unclaimed``, and a read of it returns zero data.
+
+Tables and their staging layout (table id in ``CMD[7:4]``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Table
+     - Address
+     - Staging words
+   * - 0
+     - exact ways
+     - ``{way, row[10:0]}``
+     - 0 to 4 entry 0, 5 to 9 entry 1 (a whole row is written)
+   * - 1
+     - stash
+     - ``bank * 4 + entry``
+     - 0 to 4
+   * - 2
+     - action data
+     - row 0 to 4095
+     - 0 to 7
+   * - 3
+     - instructions
+     - ``action * 16 + chunk``, chunk 0 to 13
+     - 0 to 19, slot 16 * chunk + *i* in bits ``40i+39:40i``
+   * - 4 to 9
+     - ternary, ternary action, SALU 0 and 1, counters, meters
+     - *not built*
+     -
+
+An entry in staging words is the packed structure from bit 0 upwards; for
+example exact entry 0 has its key in words 0 to 3 and
+``{valid, res_idx, ad_addr, action}`` in word 4 bits 31:0.
+
+A read-and-clear returns the row and writes zero to it. A command to an
+address beyond a table's size is unclaimed.
+
+Ordering of table writes
+------------------------
+
+Control slots travel in the packet stream. Each part of an entry is written at
+the pipeline point where packets read that part, so a table write takes effect
+exactly at its place in the stream: packets accepted before the command's slot
+entered the pipeline see the old entry, and packets behind it see the new one.
+A read returns the entry as the packets around it see it. No lookup ever sees
+a half-written entry.
+
+A cuckoo move of a resident key K is two ordered writes: first K is written
+into its new place, then its old place is overwritten. Between the two slots
+K is present in both places and every lookup finds it; a duplicate always
+returns the same action fields, so the order of hits decides nothing.
+Software must keep every key in at most one place outside a move, and must
+copy the resource index with the entry so that its state follows the key.
+
+Flips
+-----
+
+A flip command sends a marker with a stage mask. Stages in the mask swap banks
+as the marker passes, so every packet sees either all old or all new
+configuration in each stage. The flip is outstanding until the marker reaches
+the deparser. While it is outstanding, a ring write to a banked register
+(offset below ``0x800``) of a stage in the mask is held, so that software can
+write the new shadow bank immediately after issuing the flip. After a flip the
+shadow bank holds the previous configuration.
+
+Refused operations
+------------------
+
+A write to ``CTRL`` that would change ``deep``, or any write to a stage's
+``DEPENDENCY``, while the pipeline is not idle is refused: nothing changes, the answer is SLVERR,
+``ERR_STATUS.refused`` is set and ``REFUSED`` counts it.
+
+Configuration ring
+------------------
+
+Registers outside the global block are reached over the configuration ring.
+Their accesses complete in about 20 clocks. Unit bases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Unit
+   * - 0x10000
+     - parser
+   * - 0x20000 + 0x1000 * *k*
+     - stage *k*
+   * - 0xE0000
+     - deparser
+   * - 0xF0000
+     - digest
+
+Parser registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``PARSER_CFG``
+     - RW
+     - [7:0] start state, [15:8] start lookahead offset
+   * - 0x100 to 0x14C
+     - ``PSTAGING[0..19]``
+     - RW
+     - entry words, below
+   * - 0x180
+     - ``PCOMMIT``
+     - WO
+     - [7:0] entry index; writes the staging into that entry in one clock
+   * - 0x184
+     - ``PLOAD``
+     - WO
+     - [7:0] entry index; copies that entry into the staging
+
+Parser entry words: word 0 lookahead value, word 1 lookahead mask, word 2
+``[31]`` valid, ``[15:8]`` state mask, ``[7:0]`` state value, word 3
+``[24]`` done, ``[23:16]`` next lookahead offset, ``[15:8]`` advance,
+``[7:0]`` next state, words 4 to 19 extraction 0 to 15 as ``[31]`` enable,
+``[15:8]`` container, ``[7:0]`` offset.
+
+Stage registers (offsets below ``0x800`` are banked):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``TABLE_CTRL``
+     - RW
+     - [0] enable, [2:1] match kind
+   * - 0x004
+     - ``EXACT_KEY``
+     - RW
+     - [4:0] key length in bytes
+   * - 0x008
+     - ``NEXT_TABLE``
+     - RW
+     - [3:0] on hit, [7:4] on miss
+   * - 0x00C
+     - ``MISS_ACTION``
+     - RW
+     - [4:0] action id, [19:8] action-data address
+   * - 0x010
+     - ``MISS_RESOURCE``
+     - RW
+     - [13:0] resource index
+   * - 0x014, 0x018
+     - ``HASH_SEED0``, ``HASH_SEED1``
+     - RW
+     - seeds of way 0 and way 1
+   * - 0x01C, 0x020
+     - ``WAY0_ROWS``, ``WAY1_ROWS``
+     - RW
+     - [10:0] row mask, [26:16] row base
+   * - 0x040 to 0x07C
+     - ``EXACT_KEY_SEL[0..15]``
+     - RW
+     - [8:0] PHV byte of key byte *j*
+   * - 0x800
+     - ``DEPENDENCY``
+     - RW
+     - [1:0] towards stage *k*-1: 0 match, 1 action (*not built*), 2 none
+       (*not built*); not banked
+   * - 0x804
+     - ``STAGE_STATUS``
+     - RO
+     - [0] active bank
+
+Reads of banked registers return the shadow bank. Register fields not listed
+read as zero.
+
+Deparser registers: ``EMIT[0..127]`` at 0x000 to 0x1FC, ``[31]`` enable,
+``[15:8]`` cond container, ``[7:0]`` container.
+
+Digest registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x040 * *t* + 4 * *i*
+     - ``FIELD[t][i]``
+     - RW
+     - [31] enable, [7:0] container; *t* 0 to 7, *i* 0 to 15
+   * - 0x200
+     - ``RATE``
+     - RW
+     - [23:0] units added per clock (65,536 units are one record)
+   * - 0x204
+     - ``BURST``
+     - RW
+     - [15:0] bucket cap in records
+   * - 0x208
+     - ``SENT``
+     - RO
+     - records accepted into the FIFO
+   * - 0x20C
+     - ``DROP_TOKEN``
+     - RO
+     - records dropped for lack of tokens
+   * - 0x210
+     - ``DROP_FULL``
+     - RO
+     - records dropped at a full FIFO
+
+Reset values are zero except ``RATE`` (65,536) and ``BURST`` (16).
+
+Reset and initialization
+========================
+
+Reset clears all control state and sets every register to its reset value:
+ingress disabled, all stages disabled in both banks, bank 0 active, parser
+entries, stash entries and deparser entries invalid, credits zero. While
+``i_rst_n`` is low no AXI4-Lite channel is ready, ``o_hdr_ready``,
+``o_tm_valid``, ``o_axis_tvalid`` and ``o_irq`` are low, and credits are not
+counted.
+
+After reset the block sends one initialization slot per RAM row, 8,192 in all,
+each writing zero into that row of every RAM that has it. ``STATUS.init_done``
+is set once the last of them has entered the pipeline. Register accesses work
+from the first clock after reset. Commands are held, like a command while
+busy, until initialization is done, and the header port stays not ready until
+then.
+
+A reset in mid-traffic discards every slot in flight, including outstanding
+reads and flips. The TM's part is described under `Traffic manager port`_.
+
+Latency
+=======
+
+A packet's latency, from the clock edge that accepts its header to the clock
+edge after which ``o_tm_valid`` carries it, is identical for every packet of a
+program:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Clocks
+   * - ingress
+     - 2
+   * - parser, shallow and deep mode
+     - 18 and 38
+   * - each stage, match dependency
+     - 9
+   * - deparser
+     - 8
+   * - total, shallow and deep mode
+     - 136 and 156
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A header and a control slot want the same input clock
+     - The control slot goes first; the header waits (``o_hdr_ready`` low).
+   * - A parser re-entry and a control slot or header want the same clock
+     - The re-entry goes first.
+   * - A table write and packets on the same entry
+     - Stream order: packets ahead see the old entry, packets behind the new.
+   * - A read and a write to the same entry
+     - Stream order of their slots.
+   * - Two lookups and a cuckoo move
+     - The key is found throughout (copy first, then overwrite).
+   * - A ring write to a parser entry under traffic
+     - Packets in flight see the old or the new entry; the order is free.
+   * - A ring write to a banked register under traffic
+     - It reaches the shadow bank and is seen only after a flip.
+   * - A ring write to a banked register during a flip of that stage
+     - Held until the flip completes.
+   * - A command while another is busy, or before init is done
+     - Held until busy clears.
+   * - A change of parse depth or dependency with slots in flight
+     - Refused (SLVERR, error bit, counter).
+   * - A credit returned in the clock a header is accepted
+     - Both counted; the credit count changes by zero.
+   * - A digest record and a full FIFO or an empty bucket
+     - The record is dropped whole and counted; the packet is not delayed.
+   * - A write to ``ERR_STATUS`` in the clock an error is raised
+     - The new error stays set.
+   * - A control write and a packet update of the same register cell
+     - Stream order, by forwarding (*not built*).
