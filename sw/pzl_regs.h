@@ -1,0 +1,153 @@
+#ifndef PZL_REGS_H
+#define PZL_REGS_H
+
+#include <stdint.h>
+
+/* unit bases */
+#define PZL_GLOBAL_BASE 0x00000u
+#define PZL_PARSER_BASE 0x10000u
+#define PZL_STAGE_BASE(k) (0x20000u + 0x1000u * (uint32_t)(k))
+#define PZL_DEPARSER_BASE 0xE0000u
+#define PZL_DIGEST_BASE 0xF0000u
+#define PZL_NUM_STAGES 12u
+
+/* global registers */
+#define PZL_ID 0x000u
+#define PZL_CTRL 0x004u
+#define PZL_STATUS 0x008u
+#define PZL_ERR_STATUS 0x00Cu
+#define PZL_IRQ_EN 0x010u
+#define PZL_REFUSED 0x014u
+#define PZL_CREDITS 0x018u
+#define PZL_IN_FLIGHT 0x01Cu
+#define PZL_PKT_IN 0x020u
+#define PZL_PKT_OUT 0x024u
+#define PZL_CMD 0x100u
+#define PZL_CMD_ADDR 0x104u
+#define PZL_CMD_STATUS 0x108u
+#define PZL_STAGING(i) (0x200u + 4u * (uint32_t)(i))
+#define PZL_STAGING_WORDS 24u
+
+#define PZL_ID_VALUE 0x505A4C01u
+
+#define PZL_CTRL_ENABLE (1u << 0)
+#define PZL_CTRL_DEEP (1u << 1)
+#define PZL_CTRL_FIRST_TABLE(t) (((uint32_t)(t) & 0xFu) << 4)
+
+#define PZL_STATUS_INIT_DONE (1u << 0)
+#define PZL_STATUS_IDLE (1u << 1)
+#define PZL_STATUS_CMD_BUSY (1u << 2)
+#define PZL_STATUS_FLIP_PENDING (1u << 3)
+
+#define PZL_ERR_REFUSED (1u << 0)
+#define PZL_ERR_UNCLAIMED (1u << 1)
+#define PZL_ERR_CREDIT_OVF (1u << 2)
+#define PZL_ERR_BAD_HDR (1u << 3)
+#define PZL_ERR_DIGEST_DROP (1u << 4)
+#define PZL_ERR_BAD_CMD (1u << 5)
+
+#define PZL_CMD_STATUS_BUSY (1u << 0)
+#define PZL_CMD_STATUS_UNCLAIMED (1u << 1)
+
+/* command word */
+#define PZL_OP_WRITE 1u
+#define PZL_OP_READ 2u
+#define PZL_OP_READ_CLEAR 3u
+#define PZL_OP_FLIP 4u
+#define PZL_CMD_WORD(op, table, stage) \
+  (((uint32_t)(op) & 0x7u) | (((uint32_t)(table) & 0xFu) << 4) | (((uint32_t)(stage) & 0xFu) << 8))
+
+/* tables */
+#define PZL_TBL_EXACT 0u
+#define PZL_TBL_STASH 1u
+#define PZL_TBL_ACTION_DATA 2u
+#define PZL_TBL_INSTR 3u
+#define PZL_TBL_TCAM 4u
+#define PZL_TBL_TCAM_ACTION 5u
+#define PZL_TBL_SALU0 6u
+#define PZL_TBL_SALU1 7u
+#define PZL_TBL_COUNTER 8u
+#define PZL_TBL_METER 9u
+
+#define PZL_EXACT_ADDR(way, row) ((((uint32_t)(way) & 1u) << 11) | ((uint32_t)(row) & 0x7FFu))
+#define PZL_STASH_ADDR(bank, entry) ((((uint32_t)(bank) & 1u) << 2) | ((uint32_t)(entry) & 3u))
+#define PZL_INSTR_ADDR(action, chunk) ((((uint32_t)(action) & 0x1Fu) << 4) | ((uint32_t)(chunk) & 0xFu))
+
+/* parser registers */
+#define PZL_PARSER_CFG 0x000u
+#define PZL_PSTAGING(i) (0x100u + 4u * (uint32_t)(i))
+#define PZL_PSTAGING_WORDS 20u
+#define PZL_PCOMMIT 0x180u
+#define PZL_PLOAD 0x184u
+
+/* stage registers, offsets below 0x800 reach the shadow bank */
+#define PZL_TABLE_CTRL 0x000u
+#define PZL_EXACT_KEY 0x004u
+#define PZL_NEXT_TABLE 0x008u
+#define PZL_MISS_ACTION 0x00Cu
+#define PZL_MISS_RESOURCE 0x010u
+#define PZL_HASH_SEED0 0x014u
+#define PZL_HASH_SEED1 0x018u
+#define PZL_WAY0_ROWS 0x01Cu
+#define PZL_WAY1_ROWS 0x020u
+#define PZL_EXACT_KEY_SEL(j) (0x040u + 4u * (uint32_t)(j))
+#define PZL_DEPENDENCY 0x800u
+#define PZL_STAGE_STATUS 0x804u
+
+#define PZL_MATCH_EXACT 0u
+#define PZL_MATCH_TERNARY 1u
+#define PZL_MATCH_EXACT_TERNARY 2u
+#define PZL_MATCH_KEYLESS 3u
+
+#define PZL_DEP_MATCH 0u
+#define PZL_DEP_ACTION 1u
+#define PZL_DEP_NONE 2u
+
+/* deparser registers */
+#define PZL_EMIT(e) (0x000u + 4u * (uint32_t)(e))
+#define PZL_EMIT_ENTRIES 128u
+
+/* digest registers */
+#define PZL_DIGEST_FIELD(t, i) (0x040u * (uint32_t)(t) + 4u * (uint32_t)(i))
+#define PZL_DIGEST_RATE 0x200u
+#define PZL_DIGEST_BURST 0x204u
+#define PZL_DIGEST_SENT 0x208u
+#define PZL_DIGEST_DROP_TOKEN 0x20Cu
+#define PZL_DIGEST_DROP_FULL 0x210u
+
+/* VLIW slot, 40 bits */
+#define PZL_VOP_NOP 0u
+#define PZL_VOP_SET 1u
+#define PZL_VOP_COPY 2u
+#define PZL_VOP_ADD 3u
+#define PZL_VOP_SUB 4u
+#define PZL_VOP_SADD 5u
+#define PZL_VOP_MIN 6u
+#define PZL_VOP_MAX 7u
+#define PZL_VOP_AND 8u
+#define PZL_VOP_OR 9u
+#define PZL_VOP_XOR 10u
+#define PZL_VOP_NOT 11u
+#define PZL_VOP_SHL 12u
+#define PZL_VOP_SHR 13u
+#define PZL_VOP_DEPOSIT 14u
+#define PZL_VOP_INVALID 15u
+
+#define PZL_BSRC_ACTION_DATA 0u
+#define PZL_BSRC_IMM 1u
+#define PZL_BSRC_OWN 2u
+#define PZL_BSRC_ZERO 3u
+
+static inline uint64_t pzl_vliw_slot(uint32_t op, uint32_t pred_en, uint32_t pred_inv, uint32_t pred_idx,
+                                     uint32_t b_src, uint32_t a_sel, uint32_t b_field, uint32_t imm) {
+  return ((uint64_t)(op & 0xFu)) | ((uint64_t)(pred_en & 1u) << 4) | ((uint64_t)(pred_inv & 1u) << 5) |
+         ((uint64_t)(pred_idx & 3u) << 6) | ((uint64_t)(b_src & 3u) << 8) | ((uint64_t)(a_sel & 0x7Fu) << 10) |
+         ((uint64_t)(b_field & 0x1Fu) << 17) | ((uint64_t)(imm & 0xFFFFu) << 22);
+}
+
+/* containers */
+#define PZL_CONT_B(i) ((uint32_t)(i))
+#define PZL_CONT_H(i) (64u + (uint32_t)(i))
+#define PZL_CONT_W(i) (160u + (uint32_t)(i))
+
+#endif
