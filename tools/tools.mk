@@ -1,0 +1,48 @@
+# command lines of the team's simulator, synthesis, router and equivalence checker
+
+SIM_TOOL := poppy
+SYNTH_TOOL := gatesyn
+PNR_TOOL := laypnr
+EQUIV_TOOL := eqcheck
+TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+# simulation: file list, top, seed, extra arguments
+SIM_RUN = $(SIM_TOOL) sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) $(4)
+
+# elaboration check of the synthesis build
+ELAB_RUN = $(SYNTH_TOOL) lint --top $(TOP) --rules chip --no-latches -D PZL_RAM_MACROS \
+  $(foreach f,$(MACRO_MODELS),--ours $(f)) $(foreach m,$(MACRO_NAMES),--blackbox $(m)) -f $(TOP_F)
+
+# synthesis at the slow corner, macro libraries last because the first library sets the time unit
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib) \
+  $(foreach m,$(MACRO_NAMES),$(ASAP7_LIB_DIR)/$(m).lib)
+
+# unit name, top, black boxes, output folder
+SYNTH_RUN = $(SYNTH_TOOL) --top $(2) $(foreach l,$(SYNTH_LIBS),--lib $(l)) --sdc $(SDC) \
+  --same-polarity --threads $(NPROC) -D PZL_RAM_MACROS $(foreach b,$(3),--blackbox $(b)) \
+  --stages $(4)/out/stages --stat $(4)/stat.txt -o $(4)/out/$(2).v -f $(TOP_F)
+
+SYNTH_REF = $(SYNTH_TOOL) ref --top $(2) $(foreach l,$(SYNTH_LIBS),--lib $(l)) -D PZL_RAM_MACROS \
+  $(foreach b,$(3),--blackbox $(b)) --findings $(4)/ref_findings.txt -o $(4)/out/ref.v -f $(TOP_F)
+
+# equivalence of the netlist with the rtl, run in the unit's folder
+comma := ,
+empty :=
+space := $(empty) $(empty)
+EQUIV_LIBS = $(subst $(space),$(comma)$(space),$(strip $(foreach l,$(SYNTH_LIBS),'$(l)')))
+EQUIV_JOB = sed -e "s|@TOP@|$(2)|g" -e "s|@LIBS@|$(EQUIV_LIBS)|" $(TOOLS_DIR)equiv_job.yaml.in > $(4)/equiv.yaml
+EQUIV_RUN = cd $(4) && $(EQUIV_TOOL) --config equiv.yaml
+
+# layout through the stock flow, the router standing in for OpenROAD
+PNR_RUN = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PZL_ROOT=$(CURDIR) DESIGN_NAME=$(PNR_TOP) \
+  OPENROAD_EXE=$(shell command -v $(PNR_TOOL)) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/$(PNR_TOP)/out/$(PNR_TOP).v NUM_CORES=$(NPROC)
+
+TOOL_VERSIONS = $(SIM_TOOL) --version; $(SYNTH_TOOL) --version; $(PNR_TOOL) -version; $(EQUIV_TOOL) --version
