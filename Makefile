@@ -1,0 +1,142 @@
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+NPROC ?= $(shell nproc)
+BUILD ?= build
+TOP ?= pzl_top
+TOP_F := rtl/pzl_top.f
+SDC := syn/pzl.sdc
+TEST_TIMEOUT ?= 600
+MACRO_MODELS := $(shell grep -v '^//' rtl/mem/macro_models.f)
+MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
+
+# units synthesized on their own, then the rest of the top around them
+SYNTH_UNITS := pzl_stage pzl_parser
+PNR_TOP ?= pzl_stage
+
+include tools/tools.mk
+include dv/tests.mk
+
+TESTS := $(sort $(patsubst TEST.%,%,$(filter TEST.%,$(.VARIABLES))))
+test_files = $(word 1,$(TEST.$(1)))
+test_top = $(word 2,$(TEST.$(1)))
+test_seed = $(word 3,$(TEST.$(1)))
+test_extra = $(wordlist 4,$(words $(TEST.$(1))),$(TEST.$(1)))
+
+VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt
+SLANG_LINT = slang -q --error-limit 0 --top $(TOP)
+MACRO_BUILD = +define+PZL_RAM_MACROS -f rtl/mem/macro_models.f
+
+.PHONY: help lint elab test run-one synth pnr mutants coverage formal clean
+
+help:
+	@echo "make lint       lint both builds (simulation and macro) of $(TOP_F)"
+	@echo "make elab       elaboration check: no latches, loops, undriven or multiply driven nets"
+	@echo "make test       every test of dv/tests.mk in the simulator, $(NPROC) at a time"
+	@echo "make run-one T=name   one test"
+	@echo "make coverage   every test in Verilator with line and toggle coverage"
+	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest, with equivalence checks"
+	@echo "make pnr        layout of $(PNR_TOP) in the stock OpenROAD flow (after synth)"
+	@echo "make formal     SymbiYosys jobs in formal/"
+	@echo "make mutants    mutation run over the mutant table in dv/mutants"
+	@echo "make clean      remove $(BUILD)/"
+
+lint:
+	$(VERILATOR_LINT) -f $(TOP_F)
+	$(VERILATOR_LINT) $(MACRO_BUILD) -f $(TOP_F)
+	$(SLANG_LINT) -f $(TOP_F)
+	$(SLANG_LINT) $(MACRO_BUILD) -f $(TOP_F)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_RUN) 2>&1 | tee $(BUILD)/elab/elab.log
+
+# tests
+
+test:
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -j$(NPROC) $(TESTS:%=$(BUILD)/test/%.rc)
+	@dv/test_summary.sh $(BUILD)/test dv/known_failing.txt $(TESTS)
+
+run-one:
+	@rm -f $(BUILD)/test/$(T).rc $(BUILD)/test/$(T).log
+	@$(MAKE) --no-print-directory $(BUILD)/test/$(T).rc
+	@dv/test_summary.sh $(BUILD)/test dv/known_failing.txt $(T)
+
+$(BUILD)/test/%.rc:
+	@mkdir -p $(@D)
+	@echo "run $*"
+	@rc=0; timeout $(TEST_TIMEOUT) $(call SIM_RUN,$(call test_files,$*),$(call test_top,$*),$(call test_seed,$*),$(call test_extra,$*)) \
+	  > $(BUILD)/test/$*.log 2>&1 || rc=$$?; echo $$rc > $@
+
+# coverage: the same tests built with Verilator
+
+coverage:
+	@rm -rf $(BUILD)/cov
+	@$(MAKE) --no-print-directory -j$(NPROC) $(TESTS:%=$(BUILD)/cov/%.rc)
+	@dv/test_summary.sh $(BUILD)/cov dv/known_failing.txt $(TESTS)
+	@ls $(BUILD)/cov/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data written"; exit 1; }
+	verilator_coverage --write-info $(BUILD)/cov/coverage.info $(BUILD)/cov/*.dat
+	verilator_coverage --annotate $(BUILD)/cov/annotated --annotate-min 1 $(BUILD)/cov/*.dat | tail -n 3
+
+$(BUILD)/cov/%.rc:
+	@mkdir -p $(BUILD)/cov/$*
+	@echo "build and run $*"
+	@rc=0; { verilator --binary --timing --assert --coverage-line --coverage-toggle --timescale 1ns/1ps \
+	    -j 2 -Wno-fatal -Wno-lint -Wno-style --Mdir $(BUILD)/cov/$* -o sim \
+	    -f $(call test_files,$*) --top-module $(call test_top,$*) $(call test_extra,$*) \
+	  && timeout $(TEST_TIMEOUT) $(BUILD)/cov/$*/sim +verilator+seed+$(call test_seed,$*) \
+	    +verilator+coverage+file+$(BUILD)/cov/$*.dat; } > $(BUILD)/cov/$*.log 2>&1 || rc=$$?; echo $$rc > $@
+
+# synthesis and equivalence, per unit and for the rest of the top
+
+synth: $(SYNTH_UNITS:%=$(BUILD)/synth/%/equiv.done) $(BUILD)/synth/$(TOP)/equiv.done
+
+# unit, black boxes
+define synth_rules
+$(BUILD)/synth/$(1)/out/$(1).v: | synth-inputs
+	@mkdir -p $$(@D)
+	$$(call SYNTH_REF,$(1),$(1),$(2),$(BUILD)/synth/$(1))
+	$$(call SYNTH_RUN,$(1),$(1),$(2),$(BUILD)/synth/$(1)) 2>&1 | tee $(BUILD)/synth/$(1)/synth.log
+
+$(BUILD)/synth/$(1)/equiv.done: $(BUILD)/synth/$(1)/out/$(1).v
+	$$(call EQUIV_JOB,$(1),$(1),$(2),$(BUILD)/synth/$(1))
+	$$(call EQUIV_RUN,$(1),$(1),$(2),$(BUILD)/synth/$(1))
+	touch $$@
+endef
+
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_rules,$(unit),)))
+$(eval $(call synth_rules,$(TOP),$(SYNTH_UNITS)))
+
+.PHONY: synth-inputs
+synth-inputs:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set, the ASAP7 libraries are not found"; exit 1; }
+	@for f in $(SYNTH_LIBS) $(SDC) $$(grep -Ev '^(//|$$)' $(TOP_F)); do \
+	  test -f $$f || { echo "synth: missing input $$f"; exit 1; }; done
+
+# layout of one unit from its netlist
+
+pnr:
+	@test -f $(BUILD)/synth/$(PNR_TOP)/out/$(PNR_TOP).v || { echo "pnr: no netlist of $(PNR_TOP), run make synth first"; exit 1; }
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: the OpenROAD flow is not found (FLOW_HOME)"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	$(PNR_RUN)
+
+# formal proofs and mutants
+
+FORMAL_JOBS := $(wildcard formal/*.sby)
+
+formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no SymbiYosys jobs in formal/"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@for job in $(FORMAL_JOBS); do \
+	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; done
+
+mutants:
+	@test -f dv/mutants/run.py || { echo "mutants: no mutant runner (dv/mutants/run.py)"; exit 1; }
+	python3 dv/mutants/run.py --jobs $(NPROC)
+
+
+clean:
+	rm -rf $(BUILD) obj_dir
