@@ -1,0 +1,1 @@
+rtl/ingress/pzl_ingress.sv

@@ -1,0 +1,301 @@
+module pzl_ingress
+  import pzl_pkg::*;
+  import pzl_phv_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // header slice in
+    input  logic                 i_hdr_valid,
+    output logic                 o_hdr_ready,
+    input  logic [ HDR_BITS-1:0] i_hdr_data,
+    input  logic [HDR_LEN_W-1:0] i_hdr_byte_count,
+    input  logic [   PORT_W-1:0] i_hdr_port,
+    input  logic [PKT_LEN_W-1:0] i_hdr_pkt_len,
+    input  logic [     TS_W-1:0] i_hdr_timestamp,
+    input  logic                 i_tm_credit,
+
+    // control plane
+    input  logic                     i_enable,
+    input  logic                     i_init_done,
+    input  logic      [         3:0] i_first_table,
+    input  logic                     i_ctrl_req_valid,
+    input  ctrl_req_t                i_ctrl_req,
+    output logic                     o_ctrl_req_ready,
+    output logic      [CREDIT_W-1:0] o_credits,
+    output logic                     o_credit_overflow,
+    output logic                     o_bad_hdr,
+    output logic                     o_pkt_in,
+    output logic                     o_admit,
+
+    // parser
+    input  logic       i_claim,
+    output parser_in_t o_parser_in
+);
+
+  localparam int unsigned CLAIM_GAP = CLAIM_LEAD - INGRESS_LAT - 1;
+  localparam logic [CREDIT_W-1:0] CREDIT_MAX = '1;
+  localparam int unsigned MTIME_HALF_BIT = TS_W - 1;
+
+  // intrinsic containers within their groups
+  localparam int unsigned TS_LO_W = 32'(C_TS_LO) - W_BASE;
+  localparam int unsigned TS_HI_H = 32'(C_TS_HI) - H_BASE;
+  localparam int unsigned MTIME_LO_W = 32'(C_MTIME_LO) - W_BASE;
+  localparam int unsigned MTIME_HI_H = 32'(C_MTIME_HI) - H_BASE;
+  localparam int unsigned IN_PORT_H = 32'(C_IN_PORT) - H_BASE;
+  localparam int unsigned PKT_LEN_H = 32'(C_PKT_LEN) - H_BASE;
+  localparam int unsigned BYTE_COUNT_H = 32'(C_BYTE_COUNT) - H_BASE;
+
+  // admission
+  logic                       hdr_ready_r;
+  logic                       hdr_ready_nxt;
+  logic                       ctrl_slot_r;
+  logic                       ctrl_slot_nxt;
+  logic       [CLAIM_GAP-1:0] claim_r;
+  logic                       claim_next_clock;
+  logic                       hdr_take;
+  logic                       ctrl_take;
+
+  // credits
+  logic       [ CREDIT_W-1:0] credits_r;
+  logic       [ CREDIT_W-1:0] credits_nxt;
+  logic                       credit_full;
+  logic                       credit_drop;
+  logic                       credit_left;
+  logic                       credit_overflow_r;
+
+  // first register stage
+  slot_kind_e                 s1_kind_r;
+  ctrl_t                      s1_ctrl_r;
+  logic       [ HDR_BITS-1:0] s1_data_r;
+  logic       [HDR_LEN_W-1:0] s1_byte_count_r;
+  logic       [   PORT_W-1:0] s1_port_r;
+  logic       [PKT_LEN_W-1:0] s1_pkt_len_r;
+  logic       [     TS_W-1:0] s1_timestamp_r;
+  logic       [          3:0] s1_first_table_r;
+  slot_kind_e                 s1_kind_nxt;
+
+  // meter time
+  logic                       mtime_seen_r;
+  logic       [     TS_W-1:0] mtime_r;
+  logic       [     TS_W-1:0] mtime_diff;
+  logic       [     TS_W-1:0] mtime_nxt;
+  logic                       s1_is_pkt;
+
+  // output stage
+  parser_in_t                 out_nxt;
+  slot_kind_e                 out_kind_r;
+  parser_in_t                 out_r;
+  logic                       s1_bad_hdr;
+  logic                       bad_hdr_r;
+
+  // claim delay
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_r <= '0;
+    end else begin
+      for (int i = CLAIM_GAP - 1; i > 0; i--) begin
+        claim_r[i] <= claim_r[i-1];
+      end
+      claim_r[0] <= i_claim;
+    end
+  end
+
+  assign claim_next_clock = claim_r[CLAIM_GAP-1];
+
+  // handshakes of this clock
+  assign o_hdr_ready = hdr_ready_r & i_rst_n;
+  assign hdr_take = i_hdr_valid & o_hdr_ready;
+  assign o_ctrl_req_ready = ctrl_slot_r & i_ctrl_req_valid & i_rst_n;
+  assign ctrl_take = o_ctrl_req_ready;
+
+  // credit count, a credit returned while full is dropped
+  assign credit_full = (credits_r == CREDIT_MAX);
+  assign credit_drop = i_tm_credit & !hdr_take & credit_full;
+
+  always_comb begin
+    unique case ({
+      i_tm_credit, hdr_take
+    })
+      2'b10:   credits_nxt = credit_full ? credits_r : credits_r + 1'b1;
+      2'b01:   credits_nxt = credits_r - 1'b1;
+      default: credits_nxt = credits_r;
+    endcase
+  end
+
+  // kept off the adder, because the header valid input feeds it
+  assign credit_left = i_tm_credit | (credits_r > CREDIT_W'(1)) |
+      ((credits_r == CREDIT_W'(1)) & !hdr_take);
+
+  // next clock's input slot
+  // The next clock is reserved while a request is valid, because the next request
+  // can follow at once. An unused reservation leaves one idle slot.
+  assign ctrl_slot_nxt = i_ctrl_req_valid & !claim_next_clock;
+  assign hdr_ready_nxt = i_enable & i_init_done & credit_left & !claim_next_clock & !ctrl_slot_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_ready_r       <= 1'b0;
+      ctrl_slot_r       <= 1'b0;
+      credits_r         <= '0;
+      credit_overflow_r <= 1'b0;
+    end else begin
+      hdr_ready_r       <= hdr_ready_nxt;
+      ctrl_slot_r       <= ctrl_slot_nxt;
+      credits_r         <= credits_nxt;
+      credit_overflow_r <= credit_drop;
+    end
+  end
+
+  // first stage capture
+  always_comb begin
+    if (ctrl_take) begin
+      s1_kind_nxt = (i_ctrl_req.ctrl.op == OP_FLIP) ? SLOT_FLIP : SLOT_CTRL;
+    end else if (hdr_take) begin
+      s1_kind_nxt = SLOT_PKT;
+    end else begin
+      s1_kind_nxt = SLOT_IDLE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_kind_r <= SLOT_IDLE;
+    end else begin
+      s1_kind_r <= s1_kind_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_take) begin
+      s1_ctrl_r <= i_ctrl_req.ctrl;
+      s1_data_r <= HDR_BITS'(i_ctrl_req.data);
+    end else begin
+      s1_ctrl_r <= '0;
+      s1_data_r <= i_hdr_data;
+    end
+    s1_byte_count_r  <= i_hdr_byte_count;
+    s1_port_r        <= i_hdr_port;
+    s1_pkt_len_r     <= i_hdr_pkt_len;
+    s1_timestamp_r   <= i_hdr_timestamp;
+    s1_first_table_r <= i_first_table;
+  end
+
+  // running maximum of accepted timestamps, wrap safe
+  assign s1_is_pkt  = (s1_kind_r == SLOT_PKT);
+  assign mtime_diff = s1_timestamp_r - mtime_r;
+
+  always_comb begin
+    if (!mtime_seen_r || !mtime_diff[MTIME_HALF_BIT]) begin
+      mtime_nxt = s1_timestamp_r;
+    end else begin
+      mtime_nxt = mtime_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mtime_seen_r <= 1'b0;
+      mtime_r      <= '0;
+    end else if (s1_is_pkt) begin
+      mtime_seen_r <= 1'b1;
+      mtime_r      <= mtime_nxt;
+    end
+  end
+
+  // interface rule check
+  assign s1_bad_hdr = (s1_byte_count_r == '0) || (s1_byte_count_r > HDR_LEN_W'(HDR_BYTES)) ||
+      (PKT_LEN_W'(s1_byte_count_r) > s1_pkt_len_r);
+
+  // output slot
+  always_comb begin
+    out_nxt = '0;
+    out_nxt.slot.kind = s1_kind_r;
+    unique case (s1_kind_r)
+      SLOT_PKT: begin
+        out_nxt.slot.next_table = s1_first_table_r;
+        out_nxt.slot.phv.data.w[TS_LO_W] = s1_timestamp_r[31:0];
+        out_nxt.slot.phv.data.h[TS_HI_H] = s1_timestamp_r[TS_W-1:32];
+        out_nxt.slot.phv.data.w[MTIME_LO_W] = mtime_nxt[31:0];
+        out_nxt.slot.phv.data.h[MTIME_HI_H] = mtime_nxt[TS_W-1:32];
+        out_nxt.slot.phv.data.h[IN_PORT_H] = 16'(s1_port_r);
+        out_nxt.slot.phv.data.h[PKT_LEN_H] = 16'(s1_pkt_len_r);
+        out_nxt.slot.phv.data.h[BYTE_COUNT_H] = 16'(s1_byte_count_r);
+        out_nxt.slot.phv.valid[C_TS_LO] = 1'b1;
+        out_nxt.slot.phv.valid[C_TS_HI] = 1'b1;
+        out_nxt.slot.phv.valid[C_MTIME_LO] = 1'b1;
+        out_nxt.slot.phv.valid[C_MTIME_HI] = 1'b1;
+        out_nxt.slot.phv.valid[C_IN_PORT] = 1'b1;
+        out_nxt.slot.phv.valid[C_PKT_LEN] = 1'b1;
+        out_nxt.slot.phv.valid[C_BYTE_COUNT] = 1'b1;
+        out_nxt.slice = s1_data_r;
+        out_nxt.byte_count = s1_byte_count_r;
+        out_nxt.bad_hdr = s1_bad_hdr;
+      end
+      SLOT_CTRL, SLOT_FLIP: begin
+        out_nxt.slot.ctrl = s1_ctrl_r;
+        out_nxt.slot.phv.data[CTRL_DATA_BITS-1:0] = s1_data_r[CTRL_DATA_BITS-1:0];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_kind_r <= SLOT_IDLE;
+      bad_hdr_r  <= 1'b0;
+    end else begin
+      out_kind_r <= out_nxt.slot.kind;
+      bad_hdr_r  <= s1_is_pkt & s1_bad_hdr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_r <= out_nxt;
+  end
+
+  always_comb begin
+    o_parser_in = out_r;
+    o_parser_in.slot.kind = out_kind_r;
+  end
+
+  // status
+  assign o_credits         = credits_r;
+  assign o_credit_overflow = credit_overflow_r;
+  assign o_bad_hdr         = bad_hdr_r;
+  assign o_pkt_in          = hdr_take;
+  assign o_admit           = hdr_take | ctrl_take;
+
+`ifndef SYNTHESIS
+  a_claimed_slot_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_claim |-> ##CLAIM_LEAD (o_parser_in.slot.kind == SLOT_IDLE))
+  else $error("pzl_ingress: slot admitted into a claimed clock");
+
+  a_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hdr_take && ctrl_take))
+  else $error("pzl_ingress: header and control slot in one clock");
+
+  a_credit_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_take |-> (credits_r != '0))
+  else $error("pzl_ingress: header accepted without a credit");
+
+  a_ready_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_hdr_ready == $past(hdr_ready_nxt))
+  else $error("pzl_ingress: header ready is not the registered value");
+
+  a_ready_not_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdr_ready |-> !ctrl_slot_r && (credits_r != '0))
+  else $error("pzl_ingress: header ready in a reserved clock or without credit");
+
+  a_ctrl_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctrl_req_valid && !o_ctrl_req_ready |=> i_ctrl_req_valid && $stable(
+      i_ctrl_req
+  ))
+  else $error("pzl_ingress: control request changed before it was taken");
+`endif
+
+endmodule
