@@ -1,0 +1,2 @@
+-f rtl/deparser/deparser.f
+dv/unit/deparser/tb_deparser.sv

@@ -1,0 +1,2 @@
+-f rtl/digest/digest.f
+dv/unit/digest/tb_digest.sv

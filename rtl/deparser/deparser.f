@@ -1,0 +1,7 @@
+rtl/pkg/pzl_phv_pkg.sv
+rtl/pkg/pzl_pkg.sv
+rtl/pkg/pzl_cfg_pkg.sv
+rtl/deparser/pzl_cont_select.sv
+rtl/deparser/pzl_byte_merge.sv
+rtl/deparser/pzl_emit_pack.sv
+rtl/deparser/pzl_deparser.sv
