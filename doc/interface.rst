@@ -129,8 +129,8 @@ containers start at zero with their valid bits clear.
 A header that breaks the interface rules (byte count 0, byte count above 256,
 or byte count above the packet length) is still accepted and still leaves the
 block exactly once. It is not parsed. Its parser error is ``BAD_HDR`` (4), its
-payload offset is 0, and only the intrinsic containers are valid when it
-enters stage 0. ``ERR_STATUS.bad_hdr`` is set. The byte count container holds
+payload offset is 0, and only the ingress and parser containers are valid when
+it enters stage 0. Its timestamp still updates the meter time. ``ERR_STATUS.bad_hdr`` is set. The byte count container holds
 the value received, truncated to 9 bits.
 
 The meter time is the running maximum of the accepted timestamps under a
@@ -180,7 +180,7 @@ Metadata word
      - ``egress_port``
      - container H88 bits 8:0
    * - 16:9
-     - ``queue``
+     - ``egress_queue``
      - container B63
    * - 17
      - ``drop``
@@ -258,8 +258,10 @@ The PHV has 224 containers, each with a valid bit:
      - 160 to 223
      - 256 to 511
 
-A container select is 8 bits. Selects 224 to 255 name no container, read as
-zero and write nothing. The PHV bytes number the 4,096 bits from the least
+A container select is 8 bits. Selects 224 to 255 name no container. An
+extraction, emit entry or digest field with such a select is ignored, an
+action slot operand with such a select reads zero, and a ``cond`` select
+above 223 counts as not valid. The PHV bytes number the 4,096 bits from the least
 significant end: container H\ *i* occupies bytes 64+2\ *i* (its low byte) and
 65+2\ *i*, and W\ *i* occupies bytes 256+4\ *i* (low byte) to 259+4\ *i*.
 
@@ -346,7 +348,9 @@ offset, when the mode's number of transitions has run without ``done``: 8 in
 shallow mode and 16 in deep mode (``CTRL.deep``).
 
 On every packet the parser writes its error code into H90 and the payload
-offset into H89 and sets both valid bits. A packet with error code 0 had a
+offset into H89 and sets both valid bits. Note that a slice that ends exactly
+at a header boundary is parsed on with zero lookahead bytes, so it can end with
+``TCAM_MISS`` or cleanly rather than with ``SHORT``. A packet with error code 0 had a
 clean parse. Errors never stop the packet.
 
 The parse depth changes only while the pipeline is idle (see `Refused
@@ -547,9 +551,9 @@ The record is a 16-byte head followed by the field bytes:
    * - 1
      - number of field bytes
    * - 2, 3
-     - ingress port, most significant byte first
+     - ingress port (H93 bits 8:0), most significant byte first
    * - 4 to 9
-     - timestamp, most significant byte first
+     - timestamp ({H95, W63}), most significant byte first
    * - 10 to 15
      - zero
    * - 16 onwards
@@ -584,7 +588,9 @@ The slave has one read and one write in flight. A write is taken when both its
 address and its data have arrived, and the slave can take a new write every
 second clock. ``wstrb`` other than ``4'hF`` writes nothing and answers SLVERR.
 Reads and writes of addresses that no register answers, and writes to
-read-only registers, answer SLVERR and change nothing. Reads and writes are
+read-only registers, answer SLVERR and change nothing. Address bits 1:0 are
+ignored. Write-only registers read as zero with OKAY. Register bits that are
+not listed read as zero and ignore writes. Reads and writes are
 independent, and a read is answered while a write is held.
 
 Global registers (``0x00000``):
@@ -716,8 +722,14 @@ An entry in staging words is the packed structure from bit 0 upwards; for
 example exact entry 0 has its key in words 0 to 3 and
 ``{valid, res_idx, ad_addr, action}`` in word 4 bits 31:0.
 
-A read-and-clear returns the row and writes zero to it. A command to an
-address beyond a table's size is unclaimed.
+A read-and-clear returns the row and writes zero to it. A read returns zero in
+the staging words above the entry. A command to an address beyond a table's
+size is unclaimed, and so is an instruction chunk of 14 or 15.
+
+An instruction is written in 14 chunks, each its own control slot, and packets
+between two chunks see a mix of old and new slots. Software therefore writes a
+new instruction under an action id that no entry uses, and then points the
+entries or the miss action at it.
 
 Ordering of table writes
 ------------------------
@@ -853,7 +865,7 @@ Stage registers (offsets below ``0x800`` are banked):
      - ``DEPENDENCY``
      - RW
      - [1:0] towards stage *k*-1: 0 match, 1 action (*not built*), 2 none
-       (*not built*); not banked
+       (*not built*), 3 reserved and treated as match; not banked
    * - 0x804
      - ``STAGE_STATUS``
      - RO
@@ -900,7 +912,8 @@ Digest registers:
      - RO
      - records dropped at a full FIFO
 
-Reset values are zero except ``RATE`` (65,536) and ``BURST`` (16).
+The three counters are 32 bits wide and wrap. Reset values are zero except
+``RATE`` (65,536) and ``BURST`` (16).
 
 Reset and initialization
 ========================
@@ -912,8 +925,10 @@ entries, stash entries and deparser entries invalid, credits zero. While
 ``o_tm_valid``, ``o_axis_tvalid`` and ``o_irq`` are low, and credits are not
 counted.
 
-After reset the block sends one initialization slot per RAM row, 8,192 in all,
-each writing zero into that row of every RAM that has it. ``STATUS.init_done``
+After reset the block sends one initialization slot per RAM row, 8,192 in all.
+Slot *r* writes zero into row *r* of every RAM that has that row: both exact
+ways, the action data, and row *r* of every instruction chunk. Initialization
+and flip slots never set the unclaimed status. ``STATUS.init_done``
 is set once the last of them has entered the pipeline. Register accesses work
 from the first clock after reset. Commands are held, like a command while
 busy, until initialization is done, and the header port stays not ready until
@@ -966,6 +981,9 @@ Requests that meet
      - The key is found throughout (copy first, then overwrite).
    * - A ring write to a parser entry under traffic
      - Packets in flight see the old or the new entry; the order is free.
+   * - A ring write under traffic to ``PARSER_CFG``, ``EMIT``, a digest
+       register or ``CTRL.first_table``
+     - Packets in flight may see the old or the new value; the order is free.
    * - A ring write to a banked register under traffic
      - It reaches the shadow bank and is seen only after a flip.
    * - A ring write to a banked register during a flip of that stage

@@ -63,16 +63,16 @@ package pzl_phv_pkg;
 
   // widths of the group that holds a container
   function automatic int unsigned cont_bytes(cont_idx_t idx);
-    if (idx < H_BASE) return 1;
-    else if (idx < W_BASE) return 2;
+    if (32'(idx) < H_BASE) return 1;
+    else if (32'(idx) < W_BASE) return 2;
     else return 4;
   endfunction
 
   // first flat PHV byte of a container (its least significant byte)
   function automatic int unsigned cont_byte_base(cont_idx_t idx);
-    if (idx < H_BASE) return B_BYTE_BASE + int'(idx);
-    else if (idx < W_BASE) return H_BYTE_BASE + 2 * (int'(idx) - H_BASE);
-    else return W_BYTE_BASE + 4 * (int'(idx) - W_BASE);
+    if (32'(idx) < H_BASE) return B_BYTE_BASE + 32'(idx);
+    else if (32'(idx) < W_BASE) return H_BYTE_BASE + 2 * (32'(idx) - H_BASE);
+    else return W_BYTE_BASE + 4 * (32'(idx) - W_BASE);
   endfunction
 
 endpackage

@@ -152,7 +152,7 @@ package pzl_pkg;
     logic [15:0]                    mcast;
     logic [15:0]                    mirror;
     logic                           drop;
-    logic [7:0]                     queue;
+    logic [7:0]                     egress_queue;
     logic [PORT_W-1:0]              egress_port;
   } tm_meta_t;
 
