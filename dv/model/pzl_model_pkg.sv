@@ -1,0 +1,970 @@
+package pzl_model_pkg;
+
+  import pzl_pkg::*;
+  import pzl_phv_pkg::*;
+  import pzl_cfg_pkg::*;
+
+  typedef struct {
+    bit [HDR_BITS-1:0]  data;
+    bit [HDR_LEN_W-1:0] byte_count;
+    bit [PORT_W-1:0]    port;
+    bit [PKT_LEN_W-1:0] pkt_len;
+    bit [TS_W-1:0]      timestamp;
+  } hdr_in_t;
+
+  typedef struct {
+    bit [HDR_BITS-1:0]  hdr;
+    bit [HDR_LEN_W-1:0] hdr_len;
+    bit [META_BITS-1:0] meta;
+  } tm_out_t;
+
+  typedef struct {
+    bit           valid;
+    byte unsigned bytes[$];
+  } digest_rec_t;
+
+  typedef struct {
+    bit [PHV_BITS-1:0] data;
+    bit [NUM_CONT-1:0] valid;
+  } model_phv_t;
+
+  typedef struct {
+    model_phv_t          phv;
+    bit [3:0]            next_table;
+    bit [NUM_STAGES-1:0] bank;
+  } pkt_ctx_t;
+
+  typedef struct {
+    bit                   hit;
+    bit [ACTION_ID_W-1:0] action;
+    bit [AD_ADDR_W-1:0]   ad_addr;
+    bit [RES_IDX_W-1:0]   res_idx;
+    bit [NUM_PRED-1:0]    pred;
+  } match_res_t;
+
+  typedef enum int {
+    REG_NONE,
+    REG_RW,
+    REG_RO,
+    REG_WO,
+    REG_W1C
+  } reg_access_e;
+
+  localparam int unsigned STAGE_REG_WORDS = 32;
+  localparam int unsigned INSTR_CHUNKS = VLIW_CHUNKS;
+  localparam int unsigned EXACT_TABLE_ADDRS = EXACT_WAYS * EXACT_ROWS;
+  localparam int unsigned STASH_ADDRS = 2 * STASH_ENTRIES;
+  localparam int unsigned INSTR_ADDRS = NUM_ACTIONS * 16;
+  localparam int unsigned DIGEST_FIELD_SPAN = 12'h040;
+
+  // container access
+
+  function automatic int unsigned cont_width(int unsigned idx);
+    if (idx >= NUM_CONT) return 32;
+    return 8 * cont_bytes(cont_idx_t'(idx));
+  endfunction
+
+  function automatic bit [31:0] cont_get(model_phv_t phv, int unsigned idx);
+    bit [31:0] value;
+    int unsigned base;
+    value = '0;
+    if (idx >= NUM_CONT) return value;
+    base = cont_byte_base(cont_idx_t'(idx));
+    for (int unsigned b = 0; b < cont_bytes(cont_idx_t'(idx)); b++) begin
+      value[8*b+:8] = phv.data[8*(base+b)+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic void cont_set(inout model_phv_t phv, input int unsigned idx,
+                                   input bit [31:0] value);
+    int unsigned base;
+    if (idx >= NUM_CONT) return;
+    base = cont_byte_base(cont_idx_t'(idx));
+    for (int unsigned b = 0; b < cont_bytes(cont_idx_t'(idx)); b++) begin
+      phv.data[8*(base+b)+:8] = value[8*b+:8];
+    end
+    phv.valid[idx] = 1'b1;
+  endfunction
+
+  function automatic bit cont_valid(model_phv_t phv, int unsigned idx);
+    if (idx >= NUM_CONT) return 1'b0;
+    return phv.valid[idx];
+  endfunction
+
+  // container bytes in network order, most significant first
+  function automatic void cont_push_bytes(model_phv_t phv, int unsigned idx,
+                                          inout byte unsigned bytes[$]);
+    bit [31:0] value;
+    int unsigned width;
+    if (idx >= NUM_CONT) return;
+    value = cont_get(phv, idx);
+    width = cont_width(idx) / 8;
+    for (int b = int'(width) - 1; b >= 0; b--) bytes.push_back(value[8*b+:8]);
+  endfunction
+
+  // exact-match hash
+
+  function automatic bit [31:0] hash_crc32(bit [EXACT_KEY_W-1:0] data, bit [31:0] poly);
+    bit [31:0] crc;
+    bit feedback;
+    crc = '0;
+    for (int i = EXACT_KEY_W - 1; i >= 0; i--) begin
+      feedback = crc[31] ^ data[i];
+      crc = {crc[30:0], 1'b0} ^ (feedback ? poly : 32'h0);
+    end
+    return crc;
+  endfunction
+
+  function automatic bit [EXACT_ROW_W-1:0] hash_row(int way, bit [EXACT_KEY_W-1:0] key,
+                                                    bit [31:0] seed, bit [EXACT_ROW_W-1:0] mask,
+                                                    bit [EXACT_ROW_W-1:0] base);
+    bit [31:0] crc;
+    crc = hash_crc32(key ^ {4{seed}}, (way == 0) ? HASH_POLY0 : HASH_POLY1);
+    return (crc[EXACT_ROW_W-1:0] & mask) | base;
+  endfunction
+
+  // vliw alu
+
+  function automatic bit [31:0] width_mask(int unsigned width);
+    return (width >= 32) ? 32'hFFFF_FFFF : ((32'h1 << width) - 1);
+  endfunction
+
+  function automatic bit [31:0] rotate_left(bit [31:0] value, int unsigned amount,
+                                            int unsigned width);
+    bit [31:0] mask;
+    mask = width_mask(width);
+    value &= mask;
+    if (amount == 0) return value;
+    return ((value << amount) | (value >> (width - amount))) & mask;
+  endfunction
+
+  function automatic bit [31:0] deposit_mask(bit [15:0] imm, int unsigned width);
+    bit [31:0] mask;
+    int unsigned low;
+    int unsigned high;
+    mask = '0;
+    low  = imm[9:5];
+    high = imm[14:10];
+    for (int unsigned i = low; i <= high; i++) begin
+      if (i < width) mask[i] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic bit [31:0] vliw_alu(bit [3:0] op, int unsigned width, bit [31:0] a,
+                                         bit [31:0] b, bit [31:0] dst, bit [15:0] imm);
+    bit [31:0] mask;
+    bit [32:0] sum;
+    bit [31:0] result;
+    mask = width_mask(width);
+    a &= mask;
+    b &= mask;
+    dst &= mask;
+    case (op)
+      VOP_SET:  result = b;
+      VOP_COPY: result = a;
+      VOP_ADD:  result = a + b;
+      VOP_SUB:  result = a - b;
+      VOP_SADD: begin
+        sum = {1'b0, a} + {1'b0, b};
+        result = (sum > {1'b0, mask}) ? mask : sum[31:0];
+      end
+      VOP_MIN:  result = (a < b) ? a : b;
+      VOP_MAX:  result = (a > b) ? a : b;
+      VOP_AND:  result = a & b;
+      VOP_OR:   result = a | b;
+      VOP_XOR:  result = a ^ b;
+      VOP_NOT:  result = ~a;
+      VOP_SHL:  result = (b >= width) ? 32'h0 : (a << b);
+      VOP_SHR:  result = (b >= width) ? 32'h0 : (a >> b);
+      VOP_DEPOSIT: begin
+        result = (rotate_left(a, int'(imm[4:0]) % width, width) & deposit_mask(imm, width)) |
+            (dst & ~deposit_mask(imm, width));
+      end
+      default:  result = dst;
+    endcase
+    return result & mask;
+  endfunction
+
+  // operand b from the action-data word
+  function automatic bit [31:0] action_field(bit [AD_W-1:0] ad, int unsigned width,
+                                             int unsigned field);
+    int unsigned index;
+    index = field % (AD_W / width);
+    return (ad >> (width * index)) & width_mask(width);
+  endfunction
+
+  class pzl_model;
+
+    // global registers
+    bit ctrl_enable;
+    bit ctrl_deep;
+    bit [3:0] ctrl_first_table;
+    bit [5:0] irq_en;
+    bit [11:0] cmd_reg;
+    bit [15:0] cmd_addr;
+    bit [31:0] staging[STAGING_WORDS];
+
+    // parser
+    bit [15:0] parser_cfg;
+    bit [31:0] pstaging[PARSER_ENTRY_WORDS];
+    bit [31:0] parser_entry[PARSER_ENTRIES][PARSER_ENTRY_WORDS];
+
+    // stages
+    bit [31:0] stage_reg[NUM_STAGES][2][STAGE_REG_WORDS];
+    bit [1:0] dependency[NUM_STAGES];
+    bit active[NUM_STAGES];
+    bit [EXACT_RAM_W-1:0] exact_ram[NUM_STAGES][EXACT_WAYS][EXACT_ROWS];
+    bit [EXACT_ENTRY_W-1:0] stash_reg[NUM_STAGES][2][STASH_ENTRIES];
+    bit [AD_W-1:0] ad_ram[NUM_STAGES][AD_ROWS];
+    bit [VLIW_SLOT_W-1:0] instr_ram[NUM_STAGES][NUM_ACTIONS][NUM_CONT];
+
+    // deparser and digest
+    bit [31:0] emit_reg[EMIT_ENTRIES];
+    bit [31:0] digest_field[DIGEST_TYPES][DIGEST_FIELDS];
+    bit [23:0] digest_rate;
+    bit [15:0] digest_burst;
+
+    // ingress state
+    bit [TS_W-1:0] meter_time;
+    bit meter_time_set;
+
+    // statistics
+    int unsigned packets;
+    int unsigned bad_headers;
+    int unsigned ctrl_slots;
+    int unsigned unclaimed_slots;
+    int unsigned digests;
+    model_phv_t last_phv;
+    match_res_t last_result[NUM_STAGES];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      ctrl_enable = 0;
+      ctrl_deep = 0;
+      ctrl_first_table = 0;
+      irq_en = 0;
+      cmd_reg = 0;
+      cmd_addr = 0;
+      foreach (staging[i]) staging[i] = 0;
+      parser_cfg = 0;
+      foreach (pstaging[i]) pstaging[i] = 0;
+      foreach (parser_entry[i, j]) parser_entry[i][j] = 0;
+      foreach (stage_reg[k, b, i]) stage_reg[k][b][i] = 0;
+      foreach (dependency[k]) dependency[k] = 0;
+      foreach (active[k]) active[k] = 0;
+      foreach (exact_ram[k, w, r]) exact_ram[k][w][r] = 0;
+      foreach (stash_reg[k, b, e]) stash_reg[k][b][e] = 0;
+      foreach (ad_ram[k, r]) ad_ram[k][r] = 0;
+      foreach (instr_ram[k, a, s]) instr_ram[k][a][s] = 0;
+      foreach (emit_reg[i]) emit_reg[i] = 0;
+      foreach (digest_field[t, i]) digest_field[t][i] = 0;
+      digest_rate = 24'd65536;
+      digest_burst = 16'd16;
+      meter_time = 0;
+      meter_time_set = 0;
+      packets = 0;
+      bad_headers = 0;
+      ctrl_slots = 0;
+      unclaimed_slots = 0;
+      digests = 0;
+      last_phv = '{default: '0};
+    endfunction
+
+    // register decode
+
+    function reg_access_e reg_access(bit [19:0] addr, output bit [31:0] mask);
+      bit [11:0] offset;
+      offset = {addr[11:2], 2'b00};
+      mask   = 32'hFFFF_FFFF;
+      if (addr[19:12] == 8'h00) begin
+        case (offset)
+          REG_ID: return REG_RO;
+          REG_CTRL: begin
+            mask = 32'h0000_00F3;
+            return REG_RW;
+          end
+          REG_STATUS, REG_REFUSED, REG_CREDITS, REG_IN_FLIGHT, REG_PKT_IN, REG_PKT_OUT,
+          REG_CMD_STATUS:
+          return REG_RO;
+          REG_ERR_STATUS: begin
+            mask = 32'h0000_003F;
+            return REG_W1C;
+          end
+          REG_IRQ_EN: begin
+            mask = 32'h0000_003F;
+            return REG_RW;
+          end
+          REG_CMD: begin
+            mask = 32'h0000_0FF7;
+            return REG_RW;
+          end
+          REG_CMD_ADDR: begin
+            mask = 32'h0000_FFFF;
+            return REG_RW;
+          end
+          default: begin
+            if (offset >= REG_STAGING && offset < REG_STAGING + 4 * STAGING_WORDS) return REG_RW;
+            return REG_NONE;
+          end
+        endcase
+      end
+      if (addr[19:12] == PARSER_BASE[19:12]) begin
+        if (offset == PREG_CFG) begin
+          mask = 32'h0000_FFFF;
+          return REG_RW;
+        end
+        if (offset >= PREG_STAGING && offset < PREG_STAGING + 4 * PARSER_ENTRY_WORDS) begin
+          mask = pstaging_mask((offset - PREG_STAGING) / 4);
+          return REG_RW;
+        end
+        if (offset == PREG_COMMIT || offset == PREG_LOAD) begin
+          mask = 32'h0000_00FF;
+          return REG_WO;
+        end
+        return REG_NONE;
+      end
+      if (addr[19:12] >= STAGE_BASE[19:12] && addr[19:12] < STAGE_BASE[19:12] + NUM_STAGES) begin
+        if (offset < SREG_BANKED_END) begin
+          mask = stage_reg_mask(offset);
+          return (mask == 0) ? REG_NONE : REG_RW;
+        end
+        if (offset == SREG_DEPENDENCY) begin
+          mask = 32'h0000_0003;
+          return REG_RW;
+        end
+        if (offset == SREG_STATUS) return REG_RO;
+        return REG_NONE;
+      end
+      if (addr[19:12] == DEPARSER_BASE[19:12]) begin
+        if (offset < DREG_EMIT + 4 * EMIT_ENTRIES) begin
+          mask = 32'h8000_FFFF;
+          return REG_RW;
+        end
+        return REG_NONE;
+      end
+      if (addr[19:12] == DIGEST_BASE[19:12]) begin
+        if (offset < GREG_FIELD + DIGEST_FIELD_SPAN * DIGEST_TYPES) begin
+          mask = 32'h8000_00FF;
+          return REG_RW;
+        end
+        case (offset)
+          GREG_RATE: begin
+            mask = 32'h00FF_FFFF;
+            return REG_RW;
+          end
+          GREG_BURST: begin
+            mask = 32'h0000_FFFF;
+            return REG_RW;
+          end
+          GREG_SENT, GREG_DROP_TOKEN, GREG_DROP_FULL: return REG_RO;
+          default: return REG_NONE;
+        endcase
+      end
+      return REG_NONE;
+    endfunction
+
+    function bit [31:0] pstaging_mask(int unsigned word);
+      case (word)
+        0, 1: return 32'hFFFF_FFFF;
+        2: return 32'h8000_FFFF;
+        3: return 32'h01FF_FFFF;
+        default: return 32'h8000_FFFF;
+      endcase
+    endfunction
+
+    function bit [31:0] stage_reg_mask(bit [11:0] offset);
+      if (offset >= SREG_EXACT_KEY_SEL && offset < SREG_EXACT_KEY_SEL + 4 * EXACT_KEY_BYTES)
+        return 32'h0000_01FF;
+      case (offset)
+        SREG_TABLE_CTRL: return 32'h0000_0007;
+        SREG_EXACT_KEY: return 32'h0000_001F;
+        SREG_NEXT_TABLE: return 32'h0000_00FF;
+        SREG_MISS_ACTION: return 32'h000F_FF1F;
+        SREG_MISS_RESOURCE: return 32'h0000_3FFF;
+        SREG_HASH_SEED0, SREG_HASH_SEED1: return 32'hFFFF_FFFF;
+        SREG_WAY0_ROWS, SREG_WAY1_ROWS: return 32'h07FF_07FF;
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    // expected answer of a register access: OKAY or SLVERR, ignoring refusals and holds
+    function bit reg_okay(bit [19:0] addr, bit write, bit [3:0] wstrb = 4'hF);
+      bit [31:0] mask;
+      reg_access_e access;
+      access = reg_access(addr, mask);
+      if (write)
+        return wstrb == 4'hF && (access == REG_RW || access == REG_WO || access == REG_W1C);
+      return access != REG_NONE;
+    endfunction
+
+    // whether reg_read gives the value the block must return
+    function bit reg_predictable(bit [19:0] addr);
+      bit [31:0] mask;
+      reg_access_e access;
+      access = reg_access(addr, mask);
+      if (access == REG_RW) return 1;
+      if (access == REG_RO) begin
+        if (addr[19:12] == 8'h00) return {addr[11:2], 2'b00} == REG_ID;
+        if (addr[19:12] >= STAGE_BASE[19:12] && addr[19:12] < STAGE_BASE[19:12] + NUM_STAGES)
+          return {addr[11:2], 2'b00} == SREG_STATUS;
+      end
+      return 0;
+    endfunction
+
+    function void reg_write(bit [19:0] addr, bit [31:0] data);
+      bit [31:0] mask;
+      bit [11:0] offset;
+      int unsigned stage;
+      reg_access_e access;
+      access = reg_access(addr, mask);
+      offset = {addr[11:2], 2'b00};
+      data &= mask;
+      if (access != REG_RW && access != REG_WO) return;
+      if (addr[19:12] == 8'h00) begin
+        case (offset)
+          REG_CTRL: begin
+            ctrl_enable = data[CTRL_ENABLE_BIT];
+            ctrl_deep = data[CTRL_DEEP_BIT];
+            ctrl_first_table = data[CTRL_FIRST_TABLE_LSB+:4];
+          end
+          REG_IRQ_EN: irq_en = data[5:0];
+          REG_CMD: cmd_reg = data[11:0];
+          REG_CMD_ADDR: cmd_addr = data[15:0];
+          default: staging[(offset-REG_STAGING)/4] = data;
+        endcase
+      end else if (addr[19:12] == PARSER_BASE[19:12]) begin
+        if (offset == PREG_CFG) parser_cfg = data[15:0];
+        else if (offset == PREG_COMMIT) parser_entry[data[7:0]] = pstaging;
+        else if (offset == PREG_LOAD) pstaging = parser_entry[data[7:0]];
+        else pstaging[(offset-PREG_STAGING)/4] = data;
+      end else if (addr[19:12] == DEPARSER_BASE[19:12]) begin
+        emit_reg[offset/4] = data;
+      end else if (addr[19:12] == DIGEST_BASE[19:12]) begin
+        if (offset == GREG_RATE) digest_rate = data[23:0];
+        else if (offset == GREG_BURST) digest_burst = data[15:0];
+        else digest_field[offset/DIGEST_FIELD_SPAN][(offset%DIGEST_FIELD_SPAN)/4] = data;
+      end else begin
+        stage = addr[19:12] - STAGE_BASE[19:12];
+        if (offset == SREG_DEPENDENCY) dependency[stage] = data[1:0];
+        else stage_reg[stage][!active[stage]][offset/4] = data;
+      end
+    endfunction
+
+    function bit [31:0] reg_read(bit [19:0] addr);
+      bit [31:0] mask;
+      bit [11:0] offset;
+      int unsigned stage;
+      reg_access_e access;
+      access = reg_access(addr, mask);
+      offset = {addr[11:2], 2'b00};
+      if (addr[19:12] == 8'h00) begin
+        case (offset)
+          REG_ID: return ID_VALUE;
+          REG_CTRL: return {24'h0, ctrl_first_table, 2'b00, ctrl_deep, ctrl_enable};
+          REG_IRQ_EN: return {26'h0, irq_en};
+          REG_CMD: return {20'h0, cmd_reg};
+          REG_CMD_ADDR: return {16'h0, cmd_addr};
+          default: begin
+            if (access == REG_RW) return staging[(offset-REG_STAGING)/4];
+            return 0;
+          end
+        endcase
+      end
+      if (access != REG_RW && access != REG_RO) return 0;
+      if (addr[19:12] == PARSER_BASE[19:12]) begin
+        if (offset == PREG_CFG) return {16'h0, parser_cfg};
+        return pstaging[(offset-PREG_STAGING)/4];
+      end
+      if (addr[19:12] == DEPARSER_BASE[19:12]) return emit_reg[offset/4];
+      if (addr[19:12] == DIGEST_BASE[19:12]) begin
+        if (offset == GREG_RATE) return {8'h0, digest_rate};
+        if (offset == GREG_BURST) return {16'h0, digest_burst};
+        if (access == REG_RW)
+          return digest_field[offset/DIGEST_FIELD_SPAN][(offset%DIGEST_FIELD_SPAN)/4];
+        return 0;
+      end
+      stage = addr[19:12] - STAGE_BASE[19:12];
+      if (offset == SREG_DEPENDENCY) return {30'h0, dependency[stage]};
+      if (offset == SREG_STATUS) return {31'h0, active[stage]};
+      return stage_reg[stage][!active[stage]][offset/4];
+    endfunction
+
+    // banked configuration
+
+    function stage_cfg_t stage_cfg(int unsigned stage, bit bank);
+      stage_cfg_t cfg;
+      bit [31:0] word;
+      word = stage_reg[stage][bank][SREG_TABLE_CTRL/4];
+      cfg.enable = word[0];
+      cfg.kind = match_kind_e'(word[2:1]);
+      cfg.key_len = stage_reg[stage][bank][SREG_EXACT_KEY/4][4:0];
+      word = stage_reg[stage][bank][SREG_NEXT_TABLE/4];
+      cfg.hit_next = word[3:0];
+      cfg.miss_next = word[7:4];
+      word = stage_reg[stage][bank][SREG_MISS_ACTION/4];
+      cfg.miss_action = word[4:0];
+      cfg.miss_ad_addr = word[19:8];
+      cfg.miss_res_idx = stage_reg[stage][bank][SREG_MISS_RESOURCE/4][13:0];
+      cfg.seed0 = stage_reg[stage][bank][SREG_HASH_SEED0/4];
+      cfg.seed1 = stage_reg[stage][bank][SREG_HASH_SEED1/4];
+      word = stage_reg[stage][bank][SREG_WAY0_ROWS/4];
+      cfg.row_mask0 = word[10:0];
+      cfg.row_base0 = word[26:16];
+      word = stage_reg[stage][bank][SREG_WAY1_ROWS/4];
+      cfg.row_mask1 = word[10:0];
+      cfg.row_base1 = word[26:16];
+      for (int j = 0; j < EXACT_KEY_BYTES; j++) begin
+        cfg.key_sel[j] = stage_reg[stage][bank][SREG_EXACT_KEY_SEL/4+j][8:0];
+      end
+      return cfg;
+    endfunction
+
+    function void flip(bit [NUM_STAGES-1:0] mask);
+      for (int k = 0; k < NUM_STAGES; k++) begin
+        if (mask[k]) active[k] = !active[k];
+      end
+    endfunction
+
+    // control slots
+
+    function void ctrl_slot(ctrl_t ctrl, bit [CTRL_DATA_BITS-1:0] data,
+                            output bit [CTRL_DATA_BITS-1:0] rdata, output bit claimed);
+      rdata   = '0;
+      claimed = 0;
+      ctrl_slots++;
+      case (ctrl.op)
+        OP_FLIP: begin
+          flip(ctrl.flip_mask);
+          claimed = 1;
+        end
+        OP_INIT: begin
+          init_row(ctrl.addr);
+          claimed = 1;
+        end
+        OP_WRITE, OP_READ, OP_READ_CLEAR: begin
+          if (ctrl.stage < NUM_STAGES) table_access(ctrl, data, rdata, claimed);
+          if (ctrl.op != OP_WRITE) begin
+            for (int i = 0; i < STAGING_WORDS; i++) staging[i] = rdata[32*i+:32];
+          end
+        end
+        default: ;
+      endcase
+      if (!claimed) unclaimed_slots++;
+    endfunction
+
+    function void table_access(ctrl_t ctrl, bit [CTRL_DATA_BITS-1:0] data,
+                               inout bit [CTRL_DATA_BITS-1:0] rdata, inout bit claimed);
+      int unsigned stage;
+      int unsigned addr;
+      bit write;
+      bit clear;
+      stage = ctrl.stage;
+      addr  = ctrl.addr;
+      write = ctrl.op == OP_WRITE;
+      clear = ctrl.op == OP_READ_CLEAR;
+      case (ctrl.tbl)
+        TBL_EXACT: begin
+          if (addr < EXACT_TABLE_ADDRS) begin
+            claimed = 1;
+            rdata[EXACT_RAM_W-1:0] = exact_ram[stage][addr/EXACT_ROWS][addr%EXACT_ROWS];
+            if (write) exact_ram[stage][addr/EXACT_ROWS][addr%EXACT_ROWS] = data[EXACT_RAM_W-1:0];
+            if (clear) exact_ram[stage][addr/EXACT_ROWS][addr%EXACT_ROWS] = '0;
+          end
+        end
+        TBL_STASH: begin
+          if (addr < STASH_ADDRS) begin
+            claimed = 1;
+            rdata[EXACT_ENTRY_W-1:0] = stash_reg[stage][addr/STASH_ENTRIES][addr%STASH_ENTRIES];
+            if (write)
+              stash_reg[stage][addr/STASH_ENTRIES][addr%STASH_ENTRIES] = data[EXACT_ENTRY_W-1:0];
+            if (clear) stash_reg[stage][addr/STASH_ENTRIES][addr%STASH_ENTRIES] = '0;
+          end
+        end
+        TBL_ACTION_DATA: begin
+          if (addr < AD_ROWS) begin
+            claimed = 1;
+            rdata[AD_W-1:0] = ad_ram[stage][addr];
+            if (write) ad_ram[stage][addr] = data[AD_W-1:0];
+            if (clear) ad_ram[stage][addr] = '0;
+          end
+        end
+        TBL_INSTR: begin
+          if (addr < INSTR_ADDRS && addr % 16 < INSTR_CHUNKS) begin
+            claimed = 1;
+            for (int i = 0; i < VLIW_CHUNK_SLOTS; i++) begin
+              rdata[VLIW_SLOT_W*i+:VLIW_SLOT_W] =
+                  instr_ram[stage][addr/16][VLIW_CHUNK_SLOTS*(addr%16)+i];
+              if (write)
+                instr_ram[stage][addr/16][VLIW_CHUNK_SLOTS*(addr%16)+i] =
+                    data[VLIW_SLOT_W*i+:VLIW_SLOT_W];
+              if (clear) instr_ram[stage][addr/16][VLIW_CHUNK_SLOTS*(addr%16)+i] = '0;
+            end
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // initialization slot: row r of every stage ram that has it
+    function void init_row(int unsigned row);
+      for (int k = 0; k < NUM_STAGES; k++) begin
+        if (row < EXACT_ROWS) begin
+          for (int w = 0; w < EXACT_WAYS; w++) exact_ram[k][w][row] = '0;
+        end
+        if (row < AD_ROWS) ad_ram[k][row] = '0;
+        if (row < INSTR_ADDRS && row % 16 < INSTR_CHUNKS) begin
+          for (int i = 0; i < VLIW_CHUNK_SLOTS; i++)
+          instr_ram[k][row/16][VLIW_CHUNK_SLOTS*(row%16)+i] = '0;
+        end
+      end
+    endfunction
+
+    // packets
+
+    function void packet(hdr_in_t h, output tm_out_t exp, output digest_rec_t dig);
+      pkt_ctx_t ctx;
+      packets++;
+      ingress(h, ctx);
+      parse(h, ctx);
+      for (int k = 0; k < NUM_STAGES; k++) stage_run(k, ctx);
+      last_phv = ctx.phv;
+      deparse(ctx, exp);
+      digest(ctx, dig);
+    endfunction
+
+    function bit bad_header(hdr_in_t h);
+      return h.byte_count == 0 || h.byte_count > HDR_BYTES || h.byte_count > h.pkt_len;
+    endfunction
+
+    function void ingress(hdr_in_t h, output pkt_ctx_t ctx);
+      bit [TS_W-1:0] advance;
+      advance = h.timestamp - meter_time;
+      ctx.phv = '{default: '0};
+      ctx.next_table = ctrl_first_table;
+      ctx.bank = '0;
+      if (!meter_time_set || !advance[TS_W-1]) meter_time = h.timestamp;
+      meter_time_set = 1;
+      cont_set(ctx.phv, C_TS_LO, h.timestamp[31:0]);
+      cont_set(ctx.phv, C_TS_HI, {16'h0, h.timestamp[47:32]});
+      cont_set(ctx.phv, C_MTIME_LO, meter_time[31:0]);
+      cont_set(ctx.phv, C_MTIME_HI, {16'h0, meter_time[47:32]});
+      cont_set(ctx.phv, C_IN_PORT, {23'h0, h.port});
+      cont_set(ctx.phv, C_PKT_LEN, {18'h0, h.pkt_len});
+      cont_set(ctx.phv, C_BYTE_COUNT, {23'h0, h.byte_count});
+    endfunction
+
+    // parser
+
+    function bit [7:0] slice_byte(hdr_in_t h, int unsigned index);
+      if (index >= h.byte_count || index >= HDR_BYTES) return 8'h0;
+      return h.data[8*index+:8];
+    endfunction
+
+    function int parser_lookup(bit [7:0] state, bit [31:0] lookahead);
+      bit [31:0] word;
+      for (int i = 0; i < PARSER_ENTRIES; i++) begin
+        word = parser_entry[i][2];
+        if (word[31] && ((state ^ word[7:0]) & word[15:8]) == 0 &&
+            ((lookahead ^ parser_entry[i][0]) & parser_entry[i][1]) == 0)
+          return i;
+      end
+      return -1;
+    endfunction
+
+    function void parse(hdr_in_t h, inout pkt_ctx_t ctx);
+      bit [7:0] state;
+      bit [7:0] la_offset;
+      int unsigned offset;
+      bit [31:0] lookahead;
+      bit [7:0] error;
+      int entry;
+      bit too_short;
+      bit [31:0] word;
+      bit [31:0] value;
+      int unsigned start;
+      int unsigned width;
+      int unsigned limit;
+      bit finished;
+
+      if (bad_header(h)) begin
+        bad_headers++;
+        cont_set(ctx.phv, C_PARSE_ERR, PERR_BAD_HDR);
+        cont_set(ctx.phv, C_PAYLOAD_OFF, 0);
+        return;
+      end
+
+      state = parser_cfg[7:0];
+      la_offset = parser_cfg[15:8];
+      offset = 0;
+      error = PERR_DEPTH;
+      finished = 0;
+      limit = ctrl_deep ? 16 : 8;
+      for (int n = 0; n < limit && !finished; n++) begin
+        for (int b = 0; b < 4; b++) begin
+          lookahead[31-8*b-:8] = slice_byte(h, offset + la_offset + b);
+        end
+        entry = parser_lookup(state, lookahead);
+        if (entry < 0) begin
+          error = PERR_TCAM_MISS;
+          finished = 1;
+        end else begin
+          word = parser_entry[entry][3];
+          too_short = offset + word[15:8] > h.byte_count;
+          for (int e = 0; e < PARSER_EXTRACTS; e++) begin
+            if (parser_entry[entry][4+e][31] && parser_entry[entry][4+e][15:8] < NUM_CONT) begin
+              start = offset + parser_entry[entry][4+e][7:0];
+              width = cont_width(parser_entry[entry][4+e][15:8]) / 8;
+              if (start + width > h.byte_count) too_short = 1;
+            end
+          end
+          if (too_short) begin
+            error = PERR_SHORT;
+            finished = 1;
+          end else begin
+            for (int e = 0; e < PARSER_EXTRACTS; e++) begin
+              if (parser_entry[entry][4+e][31] && parser_entry[entry][4+e][15:8] < NUM_CONT) begin
+                start = offset + parser_entry[entry][4+e][7:0];
+                width = cont_width(parser_entry[entry][4+e][15:8]) / 8;
+                value = '0;
+                for (int b = 0; b < width; b++) value = {value[23:0], slice_byte(h, start + b)};
+                cont_set(ctx.phv, parser_entry[entry][4+e][15:8], value);
+              end
+            end
+            offset += word[15:8];
+            state = word[7:0];
+            la_offset = word[23:16];
+            if (word[24]) begin
+              error = PERR_NONE;
+              finished = 1;
+            end
+          end
+        end
+      end
+      cont_set(ctx.phv, C_PARSE_ERR, error);
+      cont_set(ctx.phv, C_PAYLOAD_OFF, offset);
+    endfunction
+
+    // stages
+
+    function void stage_run(int unsigned stage, inout pkt_ctx_t ctx);
+      bit bank;
+      stage_cfg_t cfg;
+      match_res_t result;
+      bank = active[stage];
+      ctx.bank[stage] = bank;
+      cfg = stage_cfg(stage, bank);
+      last_result[stage] = '{default: '0};
+      if (!cfg.enable || ctx.next_table != stage) return;
+      result = stage_match(stage, bank, cfg, ctx);
+      last_result[stage] = result;
+      ctx.next_table = result.hit ? cfg.hit_next : cfg.miss_next;
+      stage_action(stage, result, ctx);
+    endfunction
+
+    function bit [EXACT_KEY_W-1:0] exact_key(stage_cfg_t cfg, model_phv_t phv);
+      bit [EXACT_KEY_W-1:0] key;
+      int unsigned length;
+      key = '0;
+      length = (cfg.key_len > EXACT_KEY_BYTES) ? EXACT_KEY_BYTES : cfg.key_len;
+      for (int j = 0; j < length; j++) key[8*j+:8] = phv.data[8*cfg.key_sel[j]+:8];
+      return key;
+    endfunction
+
+    function bit exact_lookup(int unsigned stage, bit bank, stage_cfg_t cfg,
+                              bit [EXACT_KEY_W-1:0] key, output exact_entry_t hit_entry);
+      exact_entry_t candidate[2*EXACT_WAYS+STASH_ENTRIES];
+      bit [EXACT_ROW_W-1:0] row;
+      row = hash_row(0, key, cfg.seed0, cfg.row_mask0, cfg.row_base0);
+      candidate[0] = exact_ram[stage][0][row][EXACT_ENTRY_W-1:0];
+      candidate[1] = exact_ram[stage][0][row][EXACT_RAM_W-1:EXACT_ENTRY_W];
+      row = hash_row(1, key, cfg.seed1, cfg.row_mask1, cfg.row_base1);
+      candidate[2] = exact_ram[stage][1][row][EXACT_ENTRY_W-1:0];
+      candidate[3] = exact_ram[stage][1][row][EXACT_RAM_W-1:EXACT_ENTRY_W];
+      for (int e = 0; e < STASH_ENTRIES; e++) candidate[4+e] = stash_reg[stage][bank][e];
+      hit_entry = '0;
+      foreach (candidate[i]) begin
+        if (candidate[i].valid && candidate[i].key == key) begin
+          hit_entry = candidate[i];
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // ternary match is not built, so it always misses
+    function bit ternary_lookup(int unsigned stage, bit bank, model_phv_t phv,
+                                output match_res_t result);
+      result = '{default: '0};
+      return 0;
+    endfunction
+
+    function match_res_t stage_match(int unsigned stage, bit bank, stage_cfg_t cfg, pkt_ctx_t ctx);
+      match_res_t result;
+      exact_entry_t entry;
+      bit hit;
+      hit = 0;
+      result = '{default: '0};
+      if (cfg.kind == MATCH_EXACT || cfg.kind == MATCH_EXACT_TERNARY) begin
+        hit = exact_lookup(stage, bank, cfg, exact_key(cfg, ctx.phv), entry);
+        if (hit) begin
+          result.action  = entry.action;
+          result.ad_addr = entry.ad_addr;
+          result.res_idx = entry.res_idx;
+        end
+      end
+      if (!hit && (cfg.kind == MATCH_TERNARY || cfg.kind == MATCH_EXACT_TERNARY)) begin
+        hit = ternary_lookup(stage, bank, ctx.phv, result);
+      end
+      if (!hit) begin
+        result.action  = cfg.miss_action;
+        result.ad_addr = cfg.miss_ad_addr;
+        result.res_idx = cfg.miss_res_idx;
+      end
+      result.hit = hit;
+      result.pred = '0;
+      result.pred[PRED_HIT] = hit;
+      return result;
+    endfunction
+
+    function void stage_action(int unsigned stage, match_res_t result, inout pkt_ctx_t ctx);
+      vliw_slot_t slot;
+      model_phv_t entry_phv;
+      bit [AD_W-1:0] ad;
+      int unsigned width;
+      int unsigned group_base;
+      int unsigned group_size;
+      bit [31:0] a;
+      bit [31:0] b;
+      bit [31:0] dst;
+      entry_phv = ctx.phv;
+      ad = ad_ram[stage][result.ad_addr];
+      for (int c = 0; c < NUM_CONT; c++) begin
+        slot = vliw_slot_t'(instr_ram[stage][result.action][c]);
+        if (slot.op == VOP_NOP) continue;
+        if (slot.pred_en && result.pred[slot.pred_idx] == slot.pred_inv) continue;
+        if (slot.op == VOP_INVALID) begin
+          ctx.phv.valid[c] = 1'b0;
+          continue;
+        end
+        width = cont_width(c);
+        if (c < H_BASE) begin
+          group_base = B_BASE;
+          group_size = NUM_B;
+        end else if (c < W_BASE) begin
+          group_base = H_BASE;
+          group_size = NUM_H;
+        end else begin
+          group_base = W_BASE;
+          group_size = NUM_W;
+        end
+        a   = (slot.a_sel < group_size) ? cont_get(entry_phv, group_base + slot.a_sel) : 32'h0;
+        dst = cont_get(entry_phv, c);
+        case (slot.b_src)
+          BSRC_ACTION_DATA: b = action_field(ad, width, slot.b_field);
+          BSRC_IMM: b = {{16{slot.imm[15]}}, slot.imm};
+          BSRC_OWN: b = dst;
+          default: b = 32'h0;
+        endcase
+        cont_set(ctx.phv, c, vliw_alu(slot.op, width, a, b, dst, slot.imm));
+      end
+    endfunction
+
+    // deparser and metadata
+
+    function void deparse(pkt_ctx_t ctx, output tm_out_t exp);
+      byte unsigned bytes[$];
+      bit [31:0] word;
+      tm_meta_t meta;
+      model_phv_t phv;
+      phv = ctx.phv;
+      foreach (emit_reg[i]) begin
+        word = emit_reg[i];
+        if (word[31] && cont_valid(phv, word[15:8])) cont_push_bytes(phv, word[7:0], bytes);
+      end
+      exp.hdr = '0;
+      exp.hdr_len = (bytes.size() > HDR_BYTES) ? HDR_BYTES : bytes.size();
+      for (int i = 0; i < exp.hdr_len; i++) exp.hdr[8*i+:8] = bytes[i];
+
+      meta = '0;
+      meta.egress_port = cont_get(phv, C_EGRESS_PORT);
+      meta.egress_queue = cont_get(phv, C_QUEUE);
+      meta.drop = cont_get(phv, C_FLAGS) >> FLAG_DROP_BIT;
+      meta.mirror = cont_get(phv, C_MIRROR);
+      meta.mcast = cont_get(phv, C_MCAST);
+      meta.color = cont_get(phv, C_COLOR);
+      meta.digest_type = cont_get(phv, C_DIGEST_TYPE);
+      meta.timestamp = {cont_get(phv, C_TS_HI), cont_get(phv, C_TS_LO)};
+      meta.in_port = cont_get(phv, C_IN_PORT);
+      meta.pkt_len = cont_get(phv, C_PKT_LEN);
+      meta.byte_count = cont_get(phv, C_BYTE_COUNT);
+      meta.payload_off = cont_get(phv, C_PAYLOAD_OFF);
+      meta.emitted_len = exp.hdr_len;
+      meta.truncated = bytes.size() > HDR_BYTES;
+      meta.parse_err = cont_get(phv, C_PARSE_ERR);
+      meta.bank = ctx.bank;
+      for (int i = 0; i < NUM_USER_META; i++) begin
+        meta.user[i] = cont_get(phv, W_BASE + USER_META_FIRST_W + i);
+      end
+      exp.meta = meta;
+    endfunction
+
+    function void digest(pkt_ctx_t ctx, output digest_rec_t dig);
+      bit [7:0] kind;
+      bit [31:0] word;
+      bit [15:0] port;
+      bit [47:0] stamp;
+      byte unsigned fields[$];
+      dig.valid = 0;
+      dig.bytes.delete();
+      kind = cont_get(ctx.phv, C_DIGEST_TYPE);
+      if (kind < 1 || kind > DIGEST_TYPES) return;
+      for (int i = 0; i < DIGEST_FIELDS; i++) begin
+        word = digest_field[kind-1][i];
+        if (word[31]) cont_push_bytes(ctx.phv, word[7:0], fields);
+      end
+      port = {7'h0, cont_get(ctx.phv, C_IN_PORT) & 32'h1FF};
+      stamp = {cont_get(ctx.phv, C_TS_HI), cont_get(ctx.phv, C_TS_LO)};
+      dig.valid = 1;
+      dig.bytes.push_back(kind);
+      dig.bytes.push_back(fields.size());
+      dig.bytes.push_back(port[15:8]);
+      dig.bytes.push_back(port[7:0]);
+      for (int b = 5; b >= 0; b--) dig.bytes.push_back(stamp[8*b+:8]);
+      repeat (6) dig.bytes.push_back(8'h0);
+      foreach (fields[i]) dig.bytes.push_back(fields[i]);
+      digests++;
+    endfunction
+
+    // accessors for end-of-test comparison
+
+    function bit [EXACT_RAM_W-1:0] exact_row(int unsigned stage, int unsigned way,
+                                             int unsigned row);
+      return exact_ram[stage][way][row];
+    endfunction
+
+    function bit [AD_W-1:0] ad_row(int unsigned stage, int unsigned row);
+      return ad_ram[stage][row];
+    endfunction
+
+    function bit [EXACT_ENTRY_W-1:0] stash(int unsigned stage, int unsigned bank,
+                                           int unsigned entry);
+      return stash_reg[stage][bank][entry];
+    endfunction
+
+    function bit [VLIW_SLOT_W-1:0] instr_slot(int unsigned stage, int unsigned action,
+                                              int unsigned cont);
+      return instr_ram[stage][action][cont];
+    endfunction
+
+    function bit active_bank(int unsigned stage);
+      return active[stage];
+    endfunction
+
+  endclass
+
+endpackage
