@@ -16,3 +16,5 @@ TEST.deparser_s2 := dv/unit/deparser/tb_deparser.f tb 2
 TEST.digest := dv/unit/digest/tb_digest.f tb 1
 TEST.digest_s2 := dv/unit/digest/tb_digest.f tb 2
 TEST.model := dv/unit/model/tb_model.f tb_model 1
+TEST.vliw := dv/unit/vliw/vliw.f tb 1 +seed=1
+TEST.vliw_s2 := dv/unit/vliw/vliw.f tb 2 +seed=2

@@ -1,0 +1,111 @@
+module pzl_vliw
+  import pzl_phv_pkg::*;
+  import pzl_cfg_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_run,
+    input  phv_t                      i_phv,
+    input  vliw_slot_t [NUM_CONT-1:0] i_instr,
+    input  logic       [    AD_W-1:0] i_ad,
+    input  logic       [NUM_PRED-1:0] i_pred,
+    output phv_t                      o_phv
+);
+
+  localparam int unsigned B_WIDTH = 8;
+  localparam int unsigned H_WIDTH = 16;
+  localparam int unsigned W_WIDTH = 32;
+
+  logic [NUM_B-1:0][B_WIDTH-1:0] b_data;
+  logic [NUM_H-1:0][H_WIDTH-1:0] h_data;
+  logic [NUM_W-1:0][W_WIDTH-1:0] w_data;
+  logic [NUM_B-1:0]              b_valid;
+  logic [NUM_H-1:0]              h_valid;
+  logic [NUM_W-1:0]              w_valid;
+
+  // byte slots
+  for (genvar slot = 0; slot < NUM_B; slot++) begin : g_b
+    pzl_vliw_slot #(
+        .WIDTH  (B_WIDTH),
+        .NUM_SRC(NUM_B)
+    ) u_slot (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_run      (i_run),
+        .i_src      (i_phv.data.b),
+        .i_own      (i_phv.data.b[slot]),
+        .i_own_valid(i_phv.valid[B_BASE+slot]),
+        .i_instr    (i_instr[B_BASE+slot]),
+        .i_ad       (i_ad),
+        .i_pred     (i_pred),
+        .o_data     (b_data[slot]),
+        .o_valid    (b_valid[slot])
+    );
+  end
+
+  // half-word slots
+  for (genvar slot = 0; slot < NUM_H; slot++) begin : g_h
+    pzl_vliw_slot #(
+        .WIDTH  (H_WIDTH),
+        .NUM_SRC(NUM_H)
+    ) u_slot (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_run      (i_run),
+        .i_src      (i_phv.data.h),
+        .i_own      (i_phv.data.h[slot]),
+        .i_own_valid(i_phv.valid[H_BASE+slot]),
+        .i_instr    (i_instr[H_BASE+slot]),
+        .i_ad       (i_ad),
+        .i_pred     (i_pred),
+        .o_data     (h_data[slot]),
+        .o_valid    (h_valid[slot])
+    );
+  end
+
+  // word slots
+  for (genvar slot = 0; slot < NUM_W; slot++) begin : g_w
+    pzl_vliw_slot #(
+        .WIDTH  (W_WIDTH),
+        .NUM_SRC(NUM_W)
+    ) u_slot (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_run      (i_run),
+        .i_src      (i_phv.data.w),
+        .i_own      (i_phv.data.w[slot]),
+        .i_own_valid(i_phv.valid[W_BASE+slot]),
+        .i_instr    (i_instr[W_BASE+slot]),
+        .i_ad       (i_ad),
+        .i_pred     (i_pred),
+        .o_data     (w_data[slot]),
+        .o_valid    (w_valid[slot])
+    );
+  end
+
+  assign o_phv.valid  = {w_valid, h_valid, b_valid};
+  assign o_phv.data.b = b_data;
+  assign o_phv.data.h = h_data;
+  assign o_phv.data.w = w_data;
+
+`ifndef SYNTHESIS
+  // clocks since reset, for the two-deep history below
+  logic [1:0] history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_r <= '0;
+    end else if (history_r != 2'd2) begin
+      history_r <= history_r + 2'd1;
+    end
+  end
+
+  a_idle_pass_through :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) history_r == 2'd2 && !$past(
+      i_run, 2
+  ) |-> o_phv == $past(
+      i_phv, 2
+  ));
+`endif
+
+endmodule
