@@ -426,6 +426,10 @@ module tb;
       end
     end
 
+    // the limiter registers keep their values while other registers are written
+    ring_expect(GREG_RATE, 32'(ONE), "RATE after field writes");
+    ring_expect(GREG_BURST, 32'd16, "BURST after field writes");
+
     // every type under the reset settings, random tready, from reset state
     ready_mode = 0;
     ready_percent = 70;
