@@ -147,15 +147,16 @@ module pzl_vliw_slot
   a_idle_no_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> op_r == VOP_NOP);
 
+  // case equality, because the data registers are not reset and may hold x
   a_nop_keeps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r == VOP_NOP |=> o_data == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r == VOP_NOP |=> o_data === $past(
       own_r
-  ) && o_valid == $past(
+  ) && o_valid === $past(
       own_valid_r
   ));
 
   a_invalid_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r == VOP_INVALID |=> o_data == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r == VOP_INVALID |=> o_data === $past(
       own_r
   ) && !o_valid);
 

@@ -1,0 +1,169 @@
+module pzl_stage_cfg
+  import pzl_pkg::*;
+  import pzl_phv_pkg::*;
+  import pzl_cfg_pkg::*;
+#(
+    parameter int unsigned STAGE_ID = 0
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  ring_t            i_ring,
+    output ring_t            o_ring,
+    input  logic             i_flip,
+    output stage_cfg_t       o_cfg0,
+    output stage_cfg_t       o_cfg1,
+    output logic             o_active,
+    output logic       [1:0] o_dependency
+);
+
+  localparam logic [RING_ADDR_W-1:0] BASE = RING_ADDR_W'(STAGE_BASE + STAGE_ID * STAGE_STRIDE);
+  localparam int unsigned OFFSET_W = 12;
+  localparam logic [OFFSET_W-1:0] KEY_SEL_END = SREG_EXACT_KEY_SEL + OFFSET_W'(4 * EXACT_KEY_BYTES);
+
+  stage_cfg_t                bank_r       [2];
+  logic                      active_r;
+  logic       [         1:0] dependency_r;
+  ring_t                     ring_r;
+
+  logic                      in_unit;
+  logic       [OFFSET_W-1:0] offset;
+  logic                      banked;
+  logic                      banked_known;
+  logic       [        31:0] banked_rdata;
+  stage_cfg_t                shadow;
+  stage_cfg_t                shadow_nxt;
+  ring_t                     ring_nxt;
+
+  assign in_unit = i_ring.valid && (i_ring.addr[RING_ADDR_W-1:OFFSET_W] == BASE[RING_ADDR_W-1:OFFSET_W]);
+  // byte lanes are ignored, as on the control port
+  assign offset = {i_ring.addr[OFFSET_W-1:2], 2'b00};
+  assign banked = offset < SREG_BANKED_END;
+  assign shadow = bank_r[!active_r];
+
+  // banked register decode
+  always_comb begin
+    int unsigned sel_idx;
+    banked_known = 1'b1;
+    banked_rdata = '0;
+    shadow_nxt   = shadow;
+    sel_idx      = 32'(offset[5:2]);
+    unique case (offset)
+      SREG_TABLE_CTRL: begin
+        banked_rdata[0]   = shadow.enable;
+        banked_rdata[2:1] = shadow.kind;
+        shadow_nxt.enable = i_ring.data[0];
+        shadow_nxt.kind   = match_kind_e'(i_ring.data[2:1]);
+      end
+      SREG_EXACT_KEY: begin
+        banked_rdata[4:0]  = shadow.key_len;
+        shadow_nxt.key_len = i_ring.data[4:0];
+      end
+      SREG_NEXT_TABLE: begin
+        banked_rdata[3:0]    = shadow.hit_next;
+        banked_rdata[7:4]    = shadow.miss_next;
+        shadow_nxt.hit_next  = i_ring.data[3:0];
+        shadow_nxt.miss_next = i_ring.data[7:4];
+      end
+      SREG_MISS_ACTION: begin
+        banked_rdata[ACTION_ID_W-1:0] = shadow.miss_action;
+        banked_rdata[8+:AD_ADDR_W]    = shadow.miss_ad_addr;
+        shadow_nxt.miss_action        = i_ring.data[ACTION_ID_W-1:0];
+        shadow_nxt.miss_ad_addr       = i_ring.data[8+:AD_ADDR_W];
+      end
+      SREG_MISS_RESOURCE: begin
+        banked_rdata[RES_IDX_W-1:0] = shadow.miss_res_idx;
+        shadow_nxt.miss_res_idx     = i_ring.data[RES_IDX_W-1:0];
+      end
+      SREG_HASH_SEED0: begin
+        banked_rdata     = shadow.seed0;
+        shadow_nxt.seed0 = i_ring.data;
+      end
+      SREG_HASH_SEED1: begin
+        banked_rdata     = shadow.seed1;
+        shadow_nxt.seed1 = i_ring.data;
+      end
+      SREG_WAY0_ROWS: begin
+        banked_rdata[EXACT_ROW_W-1:0] = shadow.row_mask0;
+        banked_rdata[16+:EXACT_ROW_W] = shadow.row_base0;
+        shadow_nxt.row_mask0          = i_ring.data[EXACT_ROW_W-1:0];
+        shadow_nxt.row_base0          = i_ring.data[16+:EXACT_ROW_W];
+      end
+      SREG_WAY1_ROWS: begin
+        banked_rdata[EXACT_ROW_W-1:0] = shadow.row_mask1;
+        banked_rdata[16+:EXACT_ROW_W] = shadow.row_base1;
+        shadow_nxt.row_mask1          = i_ring.data[EXACT_ROW_W-1:0];
+        shadow_nxt.row_base1          = i_ring.data[16+:EXACT_ROW_W];
+      end
+      default: begin
+        if (offset >= SREG_EXACT_KEY_SEL && offset < KEY_SEL_END) begin
+          banked_rdata[PHV_BYTE_IDX_W-1:0] = shadow.key_sel[sel_idx];
+          shadow_nxt.key_sel[sel_idx]      = i_ring.data[PHV_BYTE_IDX_W-1:0];
+        end else begin
+          banked_known = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // ring answer
+  always_comb begin
+    ring_nxt = i_ring;
+    if (in_unit) begin
+      if (banked) begin
+        if (banked_known) begin
+          ring_nxt.ack = 1'b1;
+          if (!i_ring.write) begin
+            ring_nxt.data = banked_rdata;
+          end
+        end
+      end else if (offset == SREG_DEPENDENCY) begin
+        ring_nxt.ack = 1'b1;
+        if (!i_ring.write) begin
+          ring_nxt.data = {30'd0, dependency_r};
+        end
+      end else if (offset == SREG_STATUS && !i_ring.write) begin
+        ring_nxt.ack  = 1'b1;
+        ring_nxt.data = {31'd0, active_r};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r[0]    <= '0;
+      bank_r[1]    <= '0;
+      active_r     <= 1'b0;
+      dependency_r <= 2'd0;
+      ring_r       <= '0;
+    end else begin
+      ring_r <= ring_nxt;
+      if (in_unit && i_ring.write && banked && banked_known) begin
+        bank_r[!active_r] <= shadow_nxt;
+      end
+      if (in_unit && i_ring.write && offset == SREG_DEPENDENCY) begin
+        dependency_r <= i_ring.data[1:0];
+      end
+      if (i_flip) begin
+        active_r <= !active_r;
+      end
+    end
+  end
+
+  assign o_ring       = ring_r;
+  assign o_cfg0       = bank_r[0];
+  assign o_cfg1       = bank_r[1];
+  assign o_active     = active_r;
+  assign o_dependency = dependency_r;
+
+`ifndef SYNTHESIS
+  a_ring_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_ring.valid == $past(i_ring.valid))
+  else $error("pzl_stage_cfg: ring transaction lost or invented");
+  a_ack_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_ring.valid && i_ring.ack
+  ) |-> o_ring.ack)
+  else $error("pzl_stage_cfg: ring ack dropped");
+`endif
+
+endmodule
