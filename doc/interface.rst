@@ -722,7 +722,9 @@ An entry in staging words is the packed structure from bit 0 upwards; for
 example exact entry 0 has its key in words 0 to 3 and
 ``{valid, res_idx, ad_addr, action}`` in word 4 bits 31:0.
 
-A read-and-clear returns the row and writes zero to it. A read returns zero in
+A read-and-clear returns the row and writes zero to it. The ingress leaves the
+clock behind a read-and-clear slot idle, because the zero is written into a
+one-port RAM in the first clock that no packet reads it. A read returns zero in
 the staging words above the entry. A command to an address beyond a table's
 size is unclaimed, and so is an instruction chunk of 14 or 15.
 

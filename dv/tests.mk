@@ -18,3 +18,7 @@ TEST.digest_s2 := dv/unit/digest/tb_digest.f tb 2
 TEST.model := dv/unit/model/tb_model.f tb_model 1
 TEST.vliw := dv/unit/vliw/vliw.f tb 1 +seed=1
 TEST.vliw_s2 := dv/unit/vliw/vliw.f tb 2 +seed=2
+TEST.parser := dv/unit/parser/parser_tb.f tb 1 +seed=1
+TEST.parser_s2 := dv/unit/parser/parser_tb.f tb 2 +seed=2
+TEST.exact := dv/unit/exact/exact.f tb 1
+TEST.exact_s2 := dv/unit/exact/exact.f tb 2

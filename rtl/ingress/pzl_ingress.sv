@@ -51,6 +51,7 @@ module pzl_ingress
   logic                       hdr_ready_nxt;
   logic                       ctrl_slot_r;
   logic                       ctrl_slot_nxt;
+  logic                       clear_gap;
   logic       [CLAIM_GAP-1:0] claim_r;
   logic                       claim_next_clock;
   logic                       hdr_take;
@@ -130,8 +131,12 @@ module pzl_ingress
   // next clock's input slot
   // The next clock is reserved while a request is valid, because the next request
   // can follow at once. An unused reservation leaves one idle slot.
-  assign ctrl_slot_nxt = i_ctrl_req_valid & !claim_next_clock;
-  assign hdr_ready_nxt = i_enable & i_init_done & credit_left & !claim_next_clock & !ctrl_slot_nxt;
+  // The slot behind a read-and-clear stays idle, so that the stages can write
+  // the cleared row into a one-port RAM before the next access claims the port.
+  assign clear_gap = ctrl_take & (i_ctrl_req.ctrl.op == OP_READ_CLEAR);
+  assign ctrl_slot_nxt = i_ctrl_req_valid & !claim_next_clock & !clear_gap;
+  assign hdr_ready_nxt = i_enable & i_init_done & credit_left & !claim_next_clock &
+      !ctrl_slot_nxt & !clear_gap;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -268,6 +273,10 @@ module pzl_ingress
   assign o_admit           = hdr_take | ctrl_take;
 
 `ifndef SYNTHESIS
+  a_clear_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_gap |=> !hdr_take && !ctrl_take)
+  else $error("pzl_ingress: slot admitted behind a read-and-clear");
+
   a_claimed_slot_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_claim |-> ##CLAIM_LEAD (o_parser_in.slot.kind == SLOT_IDLE))

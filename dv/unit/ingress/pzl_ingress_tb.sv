@@ -98,6 +98,8 @@ module pzl_ingress_tb;
   bit                         prev_enable;
   bit                         prev_init_done;
   bit                         prev_ctrl_valid;
+  bit                         prev_clear;
+  int                         clear_gaps;
   bit          [CLAIM_LEAD:1] claim_hist;
   parser_in_t                 exp_pipe           [INGRESS_LAT];
   bit                         exp_bad_pipe       [INGRESS_LAT];
@@ -288,6 +290,7 @@ module pzl_ingress_tb;
       end
       prev_rst = 1'b1;
       prev_ctrl_valid = 1'b0;
+      prev_clear = 1'b0;
       last_accept = 1'b0;
       last_take = 1'b0;
       return;
@@ -295,8 +298,9 @@ module pzl_ingress_tb;
 
     // registered ready from last clock's state
     exp_ready = !prev_rst && prev_enable && prev_init_done && (credit_model > 0) &&
-        !claim_hist[INGRESS_LAT] && !prev_ctrl_valid;
-    exp_ctrl_ready = !prev_rst && prev_ctrl_valid && ctrl_req_valid && !claim_hist[INGRESS_LAT];
+        !claim_hist[INGRESS_LAT] && !prev_ctrl_valid && !prev_clear;
+    exp_ctrl_ready = !prev_rst && prev_ctrl_valid && ctrl_req_valid &&
+        !claim_hist[INGRESS_LAT] && !prev_clear;
     check(hdr_ready == exp_ready, $sformatf("hdr_ready %0b expected %0b", hdr_ready, exp_ready));
     check(ctrl_req_ready == exp_ctrl_ready, "ctrl_req_ready");
     check(credits == CREDIT_W'(credit_model), $sformatf(
@@ -357,6 +361,9 @@ module pzl_ingress_tb;
     prev_enable = enable;
     prev_init_done = init_done;
     prev_ctrl_valid = ctrl_req_valid;
+    // the clock behind a read-and-clear stays idle
+    prev_clear = take && (ctrl_req.ctrl.op == OP_READ_CLEAR);
+    if (prev_clear) clear_gaps++;
   endtask
 
   always @(negedge clk) begin
@@ -542,9 +549,9 @@ module pzl_ingress_tb;
 
     quiet();
     clocks(20);
-    $display("checks %0d errors %0d accepted %0d control %0d overflows %0d", checks, errors,
-             accepted, taken, overflows);
-    if (errors == 0 && checks >= PLANNED_CHECKS) begin
+    $display("checks %0d errors %0d accepted %0d control %0d overflows %0d clear gaps %0d",
+             checks, errors, accepted, taken, overflows, clear_gaps);
+    if (errors == 0 && checks >= PLANNED_CHECKS && clear_gaps > 0) begin
       $display("PASS");
       $finish;
     end else begin
