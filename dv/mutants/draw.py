@@ -42,10 +42,10 @@ CONTROL_WORDS = re.compile(
 )
 
 
-def candidate_lines(unit_dir):
+def candidate_lines(unit_dir, pattern):
     """Lines of a unit's RTL that an operator can change, outside assertions."""
     out = []
-    for path in sorted(unit_dir.glob("*.sv")):
+    for path in sorted(unit_dir.glob(pattern)):
         in_checks = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             stripped = text.strip()
@@ -99,14 +99,18 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("test", help="test that must catch the unit's mutants")
     parser.add_argument("--seed", default="pozzuoli")
+    parser.add_argument("--files", default="*.sv", help="file pattern inside the unit folder")
+    parser.add_argument("--exclude", default="", help="file pattern to leave out")
     args = parser.parse_args()
 
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    lines = [c for c in candidate_lines(ROOT / "rtl" / args.unit) if (c[0], str(c[1])) not in taken]
+    lines = [c for c in candidate_lines(ROOT / "rtl" / args.unit, args.files)
+             if (c[0], str(c[1])) not in taken
+             and not (args.exclude and Path(c[0]).match(args.exclude))]
     if not lines:
         sys.exit(f"no candidate lines in rtl/{args.unit}")
-    order = shuffled(lines, f"{args.seed}-{args.unit}")
+    order = shuffled(lines, f"{args.seed}-{args.unit}-{args.files}")
 
     # half control, half data where the unit has both
     want_control = (args.count + 1) // 2
