@@ -100,10 +100,11 @@ module pzl_vliw
     end
   end
 
+  // case equality, because idle slots carry data that was never reset
   a_idle_pass_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) history_r == 2'd2 && !$past(
       i_run, 2
-  ) |-> o_phv == $past(
+  ) |-> o_phv === $past(
       i_phv, 2
   ));
 `endif
