@@ -219,6 +219,14 @@ module pzl_parser
   end
 
 `ifndef SYNTHESIS
+  // a context still being parsed carries no error code
+  for (genvar e = 0; e <= NUM_ENGINES; e++) begin : g_active_check
+    a_active_no_error :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chain[e].slot.kind == SLOT_PKT && chain[e].active |-> chain[e].err == PERR_NONE)
+    else $error("pzl_parser: engine %0d input is active with an error code", e);
+  end
+
   // slots in flight, for the ordering checks
   int unsigned in_flight;
   int unsigned settled;

@@ -994,6 +994,18 @@ module tb;
     push_ctrl(OP_READ, TBL_ACTION_DATA, 40, random_data());
     drain();
 
+    // a deferred clear drains in the clock of a write to another table, before the next clear
+    push_ctrl(OP_WRITE, TBL_ACTION_DATA, 41, random_data());
+    push_ctrl(OP_WRITE, TBL_ACTION_DATA, 42, random_data());
+    drain();
+    push_ctrl(OP_READ_CLEAR, TBL_ACTION_DATA, 41, random_data());
+    write_row(w, r);
+    push_ctrl(OP_READ_CLEAR, TBL_ACTION_DATA, 42, random_data());
+    drain();
+    push_ctrl(OP_READ, TBL_ACTION_DATA, 41, random_data());
+    push_ctrl(OP_READ, TBL_ACTION_DATA, 42, random_data());
+    drain();
+
     // an action-data row and an instruction chunk that a resident key uses
     void'(resident.first(vkey));
     while (resident[vkey] < 0) void'(resident.next(vkey));
