@@ -71,12 +71,13 @@ module pzl_parser_config
   assign staging_word = entry_word(staging_r, word_idx);
 
   // entry store
-  logic          [PARSER_ENTRIES-1:0] entry_valid_r;
-  logic          [PARSER_ENTRIES-1:0] entry_written_r;
-  parser_entry_t                      entry_data_r    [PARSER_ENTRIES];
-  logic          [ EXTRACT_END_W-1:0] extract_end_r   [PARSER_ENTRIES];
-  parser_entry_t                      loaded;
-  logic          [ EXTRACT_END_W-1:0] staging_end;
+  logic          [PARSER_ENTRIES-1:0]                    entry_valid_r;
+  logic          [PARSER_ENTRIES-1:0]                    entry_written_r;
+  // packed, because every entry is read in every clock and the store is flops
+  parser_entry_t [PARSER_ENTRIES-1:0]                    entry_data_r;
+  logic          [PARSER_ENTRIES-1:0][EXTRACT_END_W-1:0] extract_end_r;
+  parser_entry_t                                         loaded;
+  logic          [ EXTRACT_END_W-1:0]                    staging_end;
 
   // an entry never committed since reset loads as zero
   always_comb begin
