@@ -25,10 +25,10 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
 
 # unit name, top, black boxes, output folder
 SYNTH_RUN = $(SYNTH_TOOL) --top $(2) $(foreach l,$(SYNTH_LIBS),--lib $(l)) --sdc $(SDC) \
-  --same-polarity --threads $(NPROC) -D PZL_RAM_MACROS $(foreach b,$(3),--blackbox $(b)) \
+  --same-polarity --threads $(NPROC) -D PZL_RAM_MACROS --boxes-by-parameters $(foreach b,$(3),--blackbox $(b)) \
   --stages $(4)/out/stages --stat $(4)/stat.txt -o $(4)/out/$(2).v -f $(TOP_F)
 
-SYNTH_REF = $(SYNTH_TOOL) ref --top $(2) $(foreach l,$(SYNTH_LIBS),--lib $(l)) -D PZL_RAM_MACROS \
+SYNTH_REF = $(SYNTH_TOOL) ref --top $(2) $(foreach l,$(SYNTH_LIBS),--lib $(l)) -D PZL_RAM_MACROS --boxes-by-parameters \
   $(foreach b,$(3),--blackbox $(b)) --findings $(4)/ref_findings.txt -o $(4)/out/ref.v -f $(TOP_F)
 
 # equivalence of the netlist with the rtl, run in the unit's folder
