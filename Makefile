@@ -12,7 +12,7 @@ MACRO_MODELS := $(shell grep -v '^//' rtl/mem/macro_models.f)
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
 # units synthesized on their own, then the rest of the top around them
-SYNTH_UNITS := pzl_stage pzl_parser
+SYNTH_UNITS := pzl_stage pzl_parser_engine pzl_parser_config
 PNR_TOP ?= pzl_stage
 
 include tools/tools.mk
@@ -28,7 +28,9 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waiver
 SLANG_LINT = slang -q --error-limit 0 --top $(TOP)
 MACRO_BUILD = +define+PZL_RAM_MACROS -f rtl/mem/macro_models.f
 
-.PHONY: help lint elab test run-one synth pnr mutants coverage formal clean
+LINT_JOBS := lint-verilator-sim lint-verilator-macro lint-slang-sim lint-slang-macro
+
+.PHONY: help lint $(LINT_JOBS) elab test run-one synth pnr mutants coverage formal clean
 
 help:
 	@echo "make lint       lint both builds (simulation and macro) of $(TOP_F)"
@@ -43,9 +45,18 @@ help:
 	@echo "make clean      remove $(BUILD)/"
 
 lint:
+	@$(MAKE) --no-print-directory -j4 $(LINT_JOBS)
+
+lint-verilator-sim:
 	$(VERILATOR_LINT) -f $(TOP_F)
+
+lint-verilator-macro:
 	$(VERILATOR_LINT) $(MACRO_BUILD) -f $(TOP_F)
+
+lint-slang-sim:
 	$(SLANG_LINT) -f $(TOP_F)
+
+lint-slang-macro:
 	$(SLANG_LINT) $(MACRO_BUILD) -f $(TOP_F)
 
 elab:
