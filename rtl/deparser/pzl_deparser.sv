@@ -176,7 +176,7 @@ module pzl_deparser
     meta_out.truncated   = packed_truncated;
   end
 
-  assign o_tm_valid   = (kind_pipe_r[DEPARSER_LAT-1] == SLOT_PKT);
+  assign o_tm_valid   = (kind_pipe_r[DEPARSER_LAT-1] == SLOT_PKT) & i_rst_n;
   assign o_tm_hdr     = packed_hdr;
   assign o_tm_hdr_len = packed_len;
   assign o_tm_meta    = meta_out;

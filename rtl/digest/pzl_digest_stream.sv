@@ -23,12 +23,13 @@ module pzl_digest_stream
 
   logic [     BEAT_W-1:0] beat_r;
   logic                   load;
+  logic                   tvalid_r;
   logic                   last;
   logic [AXIS_DATA_W-1:0] beat_data;
   logic [AXIS_KEEP_W-1:0] tail_keep;
 
   // the output register takes a beat when empty or being taken
-  assign load   = !o_axis_tvalid || i_axis_tready;
+  assign load   = !tvalid_r || i_axis_tready;
   assign last   = (beat_r == i_last_beat);
   assign o_pop  = load && i_valid && last;
   assign o_done = o_axis_tvalid && i_axis_tready && o_axis_tlast;
@@ -54,15 +55,18 @@ module pzl_digest_stream
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_r        <= '0;
-      o_axis_tvalid <= 1'b0;
+      beat_r   <= '0;
+      tvalid_r <= 1'b0;
     end else if (load) begin
-      o_axis_tvalid <= i_valid;
+      tvalid_r <= i_valid;
       if (i_valid) begin
         beat_r <= last ? '0 : beat_r + 1'b1;
       end
     end
   end
+
+  // no transfer is offered while the block is in reset
+  assign o_axis_tvalid = tvalid_r & i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (load && i_valid) begin
