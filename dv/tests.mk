@@ -22,3 +22,19 @@ TEST.parser := dv/unit/parser/parser_tb.f tb 1 +seed=1
 TEST.parser_s2 := dv/unit/parser/parser_tb.f tb 2 +seed=2
 TEST.exact := dv/unit/exact/exact.f tb 1
 TEST.exact_s2 := dv/unit/exact/exact.f tb 2
+TOP_FILES := dv/tb/top_tb.f
+TEST.top_l2l3 := $(TOP_FILES) tb 1 -initreg random:1 +TEST=l2l3 +seed=1
+TEST.top_deep_parse := $(TOP_FILES) tb 1 -initreg random:1 +TEST=deep_parse +seed=1
+TEST.top_short := $(TOP_FILES) tb 1 -initreg random:1 +TEST=short +seed=1
+TEST.top_parse_errors := $(TOP_FILES) tb 1 -initreg random:1 +TEST=parse_errors +seed=1
+TEST.top_hdr_violation := $(TOP_FILES) tb 1 -initreg random:1 +TEST=hdr_violation +seed=1
+TEST.top_tm_backpressure := $(TOP_FILES) tb 1 -initreg random:1 +TEST=tm_backpressure +seed=1
+TEST.top_table_update := $(TOP_FILES) tb 1 -initreg random:1 +TEST=table_update +seed=1
+TEST.top_reads := $(TOP_FILES) tb 1 -initreg random:1 +TEST=reads +seed=1
+TEST.top_reset := $(TOP_FILES) tb 1 -initreg random:1 +TEST=reset +seed=1
+TEST.top_reset_2state := $(TOP_FILES) tb 6 --two-state=random:6 --two-state-module pzl_top +TEST=reset +seed=6
+TEST.top_flip := $(TOP_FILES) tb 1 -initreg random:1 +TEST=flip +seed=1
+TEST.top_throughput := $(TOP_FILES) tb 1 -initreg random:1 +TEST=throughput +seed=1
+TEST.top_latency := $(TOP_FILES) tb 1 -initreg random:1 +TEST=latency +seed=1
+TEST.top_cases := $(TOP_FILES) tb 1 -initreg random:1 +TEST=cases +seed=1
+TEST.top_l2l3_s2 := $(TOP_FILES) tb 2 --two-state=random:5 --two-state-module pzl_top +TEST=l2l3 +seed=2

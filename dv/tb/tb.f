@@ -1,0 +1,13 @@
+dv/model/pzl_model_pkg.sv
+dv/model/pzl_programs_pkg.sv
+dv/model/pzl_hex_reader_pkg.sv
+dv/tb/pzl_tb_pkg.sv
+dv/tb/pzl_tb_hdr_src.sv
+dv/tb/pzl_tb_tm.sv
+dv/tb/pzl_tb_axil.sv
+dv/tb/pzl_tb_digest_sink.sv
+dv/tb/pzl_tb_sb.sv
+dv/tb/pzl_tb_drv.sv
+dv/tests/pzl_test_prog.sv
+dv/tests/pzl_test.sv
+dv/tb/tb.sv

@@ -1,0 +1,2 @@
+-f rtl/pzl_top.f
+-f dv/tb/tb.f
