@@ -753,6 +753,11 @@ copy the resource index with the entry so that its state follows the key.
 Flips
 -----
 
+The stash is addressed with its bank and is not held by a flip. Software
+prepares the stash of the bank that a flip will make active before it issues
+the flip, and a write to the active bank's stash takes effect in stream order
+like any other table write.
+
 A flip command sends a marker with a stage mask. Stages in the mask swap banks
 as the marker passes, so every packet sees either all old or all new
 configuration in each stage. The flip is outstanding until the marker reaches
@@ -932,7 +937,9 @@ Slot *r* writes zero into row *r* of every RAM that has that row: both exact
 ways, the action data, and row *r* of every instruction chunk. Initialization
 and flip slots never set the unclaimed status. ``STATUS.init_done``
 is set once the last of them has entered the pipeline. Register accesses work
-from the first clock after reset. Commands are held, like a command while
+from the first clock after reset. The initialization slots are still in the
+pipeline for about 140 clocks after ``init_done`` is set, so ``STATUS.idle``
+rises only then. Commands are held, like a command while
 busy, until initialization is done, and the header port stays not ready until
 then.
 
@@ -942,9 +949,9 @@ reads and flips. The TM's part is described under `Traffic manager port`_.
 Latency
 =======
 
-A packet's latency, from the clock edge that accepts its header to the clock
-edge after which ``o_tm_valid`` carries it, is identical for every packet of a
-program:
+A packet's latency is counted in clocks from the edge that accepts its header
+to the edge at which the TM samples it with ``o_tm_valid`` high. It is identical
+for every packet of a program:
 
 .. list-table::
    :header-rows: 1
