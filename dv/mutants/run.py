@@ -57,8 +57,11 @@ def run_one(row, work, timeout):
         return "line gone", "file missing"
     text = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if number > len(text) or row["old"] not in text[number - 1]:
-        return "line gone", "old text not found on its line"
+    # edits above a row move its line; the nearest line with the same text stands for it
+    places = [i + 1 for i, line in enumerate(text) if line.strip() == row["old"]]
+    if not places:
+        return "line gone", "old text not found in its file"
+    number = min(places, key=lambda place: abs(place - number))
     text[number - 1] = text[number - 1].replace(row["old"], row["new"], 1)
     target.write_text("".join(text))
 
