@@ -5,8 +5,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added the cases
-marked R2. The table keeps each failing case, its severity, the fix, and the
-test or run that covers it. A row whose feature is not built says so, and its
+marked R2, and a fault found during design is marked D. The table keeps each
+failing case, its severity, the fix, and the test or run that covers it. A row whose feature is not built says so, and its
 test is part of the test plan.
 
 .. list-table::
@@ -31,7 +31,7 @@ test is part of the test plan.
      - data corruption
      - A flip completes at the deparser, and ring writes to banked registers
        of stages in its mask are held until then.
-     - ``csr`` unit test (held ring writes); top-level ``flip`` test.
+     - ``csr`` unit test (held ring writes); ``top_flip`` test.
    * - 3
      - In deep mode a header admitted in the slot that a re-entry needs
        collides with it.
@@ -39,7 +39,7 @@ test is part of the test plan.
      - The re-entry is announced four clocks ahead and the ingress leaves that
        slot idle.
      - ``parser`` unit test (every spacing); ``ingress`` unit test (claim
-       lead); top-level ``deep_parse`` test.
+       lead); ``top_deep_parse`` test.
    * - 4
      - A parse transition needs three to four clocks at the plan's figures,
        giving a worst program of 168 to 184 clocks.
@@ -72,7 +72,7 @@ test is part of the test plan.
      - missed CI budget
      - Cells compared through the RAM models, touched cells also read through
        AXI4-Lite.
-     - Stateful cells are not built. The ``readback`` test reads every built
+     - Stateful cells are not built. The ``top_reads`` test reads every built
        table kind through the control port.
    * - 9
      - Two ways of one-entry rows fill to about half before inserts fail.
@@ -90,7 +90,7 @@ test is part of the test plan.
      - One short extraction of a transition let the others write.
      - data corruption
      - A transition is all or nothing.
-     - ``parser`` unit test; top-level ``short_packet`` test.
+     - ``parser`` unit test; ``top_short`` test.
    * - 12
      - A chained ternary entry needs about 23 writes, which fit 64 clocks only
        at one write per two clocks.
@@ -115,14 +115,14 @@ test is part of the test plan.
      - data corruption
      - The specification makes the TM discard the payload of every header not
        yet returned and grant credits only for free places.
-     - Top-level ``reset`` test with the TM model left running.
+     - ``top_reset`` test, with the TM model left running.
    * - R2-3
      - The parser checks extractions but not the advance against the byte
        count, and the lookahead past the byte count reads undefined bytes.
      - data corruption
      - An advance past the byte count ends the parse with ``SHORT``, and
        lookahead bytes past the byte count read as zero.
-     - ``parser`` unit test; top-level ``short_packet`` test.
+     - ``parser`` unit test; ``top_short`` test.
    * - R2-4
      - A second table command issued while the first waits for its slot loses
        a posted write, and a returning read overwrites staging being
@@ -146,3 +146,13 @@ test is part of the test plan.
        refill and the write-back.
      - Meters are not built. The rule is in the specification. Test plan:
        profile writes at every forwarding distance.
+   * - D-1
+     - Found during design. A read-and-clear takes the port of a one-port
+       RAM, so its zero write waits for a free clock. Under unbroken traffic a
+       second read-and-clear of the same RAM can arrive first, and the first
+       clear is lost.
+     - data corruption
+     - The ingress leaves the clock behind a read-and-clear idle, and the
+       stage forwards zero for the pending row until the write is done.
+     - ``ingress`` unit test (idle clock); ``exact`` unit test (deferred
+       clears beside other traffic); ``top_reads``.
