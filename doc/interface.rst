@@ -514,7 +514,7 @@ row's read-to-write distance sees the earlier update by forwarding, never by
 a stall. The meter spans more clocks than the stage's action phase. Its color
 is written into the PHV of the same packet before the packet leaves the
 stage's output register two clocks late, through a side path of the stage's
-delay line, and the first stage to see the color is stage *k*+1 in every
+delay line, and the first stage to see the color is stage *k* + 1 in every
 dependency setting.
 
 A meter row holds the token state and the profile (rates and burst sizes). A
@@ -871,7 +871,7 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x800
      - ``DEPENDENCY``
      - RW
-     - [1:0] towards stage *k*-1: 0 match, 1 action (*not built*), 2 none
+     - [1:0] towards stage *k* - 1: 0 match, 1 action (*not built*), 2 none
        (*not built*), 3 reserved and treated as match; not banked
    * - 0x804
      - ``STAGE_STATUS``
