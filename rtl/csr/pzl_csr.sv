@@ -58,12 +58,14 @@ module pzl_csr
 
   // front end requests
   logic                     wr_valid;
+  logic [  AXIL_ADDR_W-1:0] wr_byte_addr;
   logic [  AXIL_ADDR_W-1:0] wr_addr;
   logic [  AXIL_DATA_W-1:0] wr_data;
   logic [              3:0] wr_strb;
   logic                     wr_done;
   logic [              1:0] wr_resp;
   logic                     rd_valid;
+  logic [  AXIL_ADDR_W-1:0] rd_byte_addr;
   logic [  AXIL_ADDR_W-1:0] rd_addr;
   logic                     rd_done;
   logic [  AXIL_DATA_W-1:0] rd_data;
@@ -100,6 +102,10 @@ module pzl_csr
   logic                     init_take;
   logic                     init_done;
 
+  // address bits 1:0 are ignored
+  assign wr_addr = {wr_byte_addr[AXIL_ADDR_W-1:2], 2'b00};
+  assign rd_addr = {rd_byte_addr[AXIL_ADDR_W-1:2], 2'b00};
+
   pzl_csr_axil u_axil (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -121,13 +127,13 @@ module pzl_csr
       .o_axil_rvalid (o_axil_rvalid),
       .i_axil_rready (i_axil_rready),
       .o_wr_valid    (wr_valid),
-      .o_wr_addr     (wr_addr),
+      .o_wr_addr     (wr_byte_addr),
       .o_wr_data     (wr_data),
       .o_wr_strb     (wr_strb),
       .i_wr_done     (wr_done),
       .i_wr_resp     (wr_resp),
       .o_rd_valid    (rd_valid),
-      .o_rd_addr     (rd_addr),
+      .o_rd_addr     (rd_byte_addr),
       .i_rd_done     (rd_done),
       .i_rd_data     (rd_data),
       .i_rd_resp     (rd_resp)

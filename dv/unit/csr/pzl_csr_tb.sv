@@ -25,7 +25,7 @@ module pzl_csr_tb;
       20'h00028,
       20'h000FC,
       20'h00300,
-      20'h00006,
+      20'h0002B,
       20'h00FFC,
       20'h11000,
       20'h2C000,
@@ -598,6 +598,11 @@ module pzl_csr_tb;
       wr(UNMAPPED_LIST[i], 32'h1234_5678, SLVERR, "write to unmapped address");
       rd(UNMAPPED_LIST[i], 32'h0, SLVERR, "read of unmapped address");
     end
+    // address bits 1:0 are ignored
+    wr(20'(REG_CTRL) + 20'd2, 32'h0000_0050, OKAY, "unaligned write of CTRL");
+    rd(20'(REG_CTRL), 32'h0000_0050, OKAY, "CTRL after an unaligned write");
+    rd(20'(REG_CTRL) + 20'd3, 32'h0000_0050, OKAY, "unaligned read of CTRL");
+    wr(REG_CTRL, 32'h0, OKAY, "CTRL clear");
     axi_write(REG_IRQ_EN, 32'h0, 4'h7, resp);
     check(resp == SLVERR, "partial wstrb answered OKAY");
     axi_write(REG_IRQ_EN, 32'h0, 4'h0, resp);
