@@ -58,14 +58,17 @@ module pzl_csr
 
   // front end requests
   logic                     wr_valid;
+  // address bits 1:0 are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  AXIL_ADDR_W-1:0] wr_byte_addr;
+  logic [  AXIL_ADDR_W-1:0] rd_byte_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [  AXIL_ADDR_W-1:0] wr_addr;
   logic [  AXIL_DATA_W-1:0] wr_data;
   logic [              3:0] wr_strb;
   logic                     wr_done;
   logic [              1:0] wr_resp;
   logic                     rd_valid;
-  logic [  AXIL_ADDR_W-1:0] rd_byte_addr;
   logic [  AXIL_ADDR_W-1:0] rd_addr;
   logic                     rd_done;
   logic [  AXIL_DATA_W-1:0] rd_data;
@@ -102,7 +105,6 @@ module pzl_csr
   logic                     init_take;
   logic                     init_done;
 
-  // address bits 1:0 are ignored
   assign wr_addr = {wr_byte_addr[AXIL_ADDR_W-1:2], 2'b00};
   assign rd_addr = {rd_byte_addr[AXIL_ADDR_W-1:2], 2'b00};
 
