@@ -87,10 +87,13 @@ design has not been placed and routed, and no timing after layout exists.
   stateful ALU hitting one index every clock, and the target of one ternary
   entry committed per 64 clocks under full traffic.
 - `make pnr` has not been run. `make coverage` and `make formal` are not in CI
-  and have not been run on the whole design: the Verilator build of the
-  top-level testbench takes about 19 minutes, and no formal properties are
-  written yet.
-- The top-level testbench has run in Verilator only for the `short` test.
+  and have not been run: the Verilator build of the top-level testbench takes
+  about 18 minutes, and `make coverage` builds each test apart; no formal
+  properties are written yet.
+- The top-level tests `l2l3`, `throughput`, `reset`, `flip`, `table_update`,
+  `deep_parse`, `reads`, `latency` and `short` have each passed once in a
+  Verilator build of the testbench (seed 1, built by hand with `-O0`); CI runs
+  the top-level tests in the team's simulator only.
 - In `make synth` the parser engine is synthesized and proved at its default
   parameter; engine 0, which applies no extractions, is proved only as part of
   the top at its pins.
