@@ -70,11 +70,14 @@ checker are in `tools/` (see `tools/README.rst`).
 | Stage at 2.778 ns, slow corner | met | met with 60 ps by the layout estimate; 678,567 cells, 54,523 registers | `make synth` |
 | Parser engine at 2.778 ns, slow corner | met | met with 8 ps by the layout estimate; 279,495 cells | `make synth` |
 | Parser entry store | met | met with 2 ps by the layout estimate; 377,354 cells | `make synth` |
-| Rest of the top (stages and parser units as black boxes) | met | met with 7 ps by the layout estimate; 1,066,092 cells | `make synth` |
+| Rest of the top (stages and parser units as black boxes) | met | met with 9 ps by the layout estimate; 1,060,132 cells | `make synth` |
 | Netlists equal to RTL | all | all four proved equal | `make synth` |
 | Mutants | 30 killed, at most 2 waived | 28 killed, 2 waived as equivalent | `make mutants` |
 
 The synthesis margins are the synthesis tool's own estimate of the layout. The
+latest paths are the VLIW subtract and add in the stage, the lookahead select
+and compare in the parser engine, and the parser's last engine into its tail
+register in the rest of the top. The
 design has not been placed and routed, and no timing after layout exists.
 
 ## Known issues
