@@ -15,8 +15,7 @@ edge of ``i_clk``. The package files ``pzl_pkg``, ``pzl_phv_pkg`` and
 ``pzl_cfg_pkg`` hold every width, field layout and register offset named
 here, and the testbench imports them.
 
-This document states what is seen at the ports. Behaviour marked *not built*
-is specified here but not yet present in the RTL; the README lists it.
+This document states what is seen at the ports.
 
 Ports
 =====
@@ -364,10 +363,21 @@ Match-action stages
 
 Stage *k* (0 to 11) holds one logical table. A 4-bit next-table value rides
 with each packet. It starts at ``CTRL.first_table``. Stage *k* runs its table
-for a packet only when the stage is enabled in the packet's configuration bank
-and the packet's next-table value equals *k*. The value 15 ends table
-execution. A stage that does not run changes neither the PHV, nor the
-next-table value, nor any state, and the packet spends the same clocks in it.
+for a packet only when the stage is enabled in the packet's configuration bank,
+the packet's next-table value equals *k* and the gateway lets it run. The
+value 15 ends table execution, and so does any value below *k*. A stage that
+does not run changes neither the PHV, nor the next-table value (except a
+gateway skip, below), nor any register cell, counter or meter, and the packet
+spends the same clocks in it.
+
+A stage has a match phase and an action phase. The match phase reads the
+stage's *match PHV*: it builds the ternary key, the exact key and the gateway
+comparisons, looks up the table and selects the result. The stateful units
+read their PHV operands from the match PHV too. The action phase runs the
+VLIW instruction on the stage's *action PHV* and writes the results of the
+VLIW, the SALUs and the meter into the stage's output PHV. Which PHVs these
+are depends on the stage's dependency setting (see `Dependencies and
+latency`_).
 
 Banks
 -----
@@ -383,8 +393,7 @@ Match kinds
 -----------
 
 ``TABLE_CTRL.kind`` selects exact (0), ternary (1), exact with ternary on miss
-(2) or keyless (3). Ternary match is *not built*, and until it is a ternary
-lookup misses.
+(2) or keyless (3). A keyless table always takes the miss result.
 
 Exact match
 -----------
@@ -414,15 +423,85 @@ A lookup reads row *r0* of way 0, row *r1* of way 1 and the stash of the
 packet's bank, and the first hit in the order way 0 entry 0, way 0 entry 1,
 way 1 entry 0, way 1 entry 1, stash entries 0 to 3 wins.
 
+Ternary match
+-------------
+
+The ternary key is 320 bits. Key byte *j* (bits ``8j+7:8j``) is PHV byte
+``TERN_KEY_SEL[j]`` for *j* below ``TERN_KEY.len`` and zero above it. A length
+above 40 counts as 40. The low half of the key is bits 159:0 (bytes 0 to 19)
+and the high half bits 319:160 (bytes 20 to 39).
+
+The ternary block holds 256 entries of a 160-bit value, a 160-bit mask and a
+valid bit, with action fields (``tern_action_t``: action id, action-data
+address, resource index, ``next_en`` and ``next_table``). Entry *i* matches a
+160-bit half *x* when it is valid and ``((x ^ value) & mask)`` is zero, so a
+mask bit of 0 is a don't-care.
+
+With a key length of 20 bytes or less, every entry is compared with the low
+half, and the lowest matching index wins. With a key length of 21 to 40 bytes
+the table is chained: it has 128 entries, and chained entry *p* matches only
+when entry 2\ *p* matches the low half and entry 2\ *p* + 1 matches the high
+half. One half matching alone is no match. The lowest matching *p* wins, and
+its action fields are those of entry 2\ *p*.
+
 Result
 ------
 
-On a hit the action id, action-data address and resource index come from the
+An exact table hits on an exact hit, a ternary table on a ternary hit, and an
+exact-with-ternary table on an exact hit, or else on a ternary hit. On a hit
+the action id, action-data address and resource index come from the winning
 entry, predicate bit ``hit`` is 1, and the next-table value becomes
-``NEXT_TABLE.hit``. On a miss, and always for a keyless table, they come from
-``MISS_ACTION`` and ``MISS_RESOURCE``, ``hit`` is 0, and the next-table value
-becomes ``NEXT_TABLE.miss``. Resource indices address counters, meters and
-register cells (*not built*).
+``NEXT_TABLE.hit``, except that a ternary hit whose entry has ``next_en`` set
+takes the entry's ``next_table``. On a miss, and always for a keyless table,
+they come from ``MISS_ACTION`` and ``MISS_RESOURCE``, ``hit`` is 0, and the
+next-table value becomes ``NEXT_TABLE.miss``. The resource index addresses
+the register cells, counters and meters of the stage, so a moved entry keeps
+its state.
+
+Gateway
+-------
+
+The gateway decides, for a packet whose next-table value names the stage,
+whether the table runs. It makes four comparisons on the match PHV. For
+comparison *c*, A is container ``GW_CMP[c].a`` and B is container
+``GW_CMP[c].b`` when ``b_cont`` is set and ``GW_CONST[c]`` otherwise, each
+zero-extended to 32 bits (a select above 223 reads zero and not valid). With
+*M* = ``GW_MASK[c]`` the result *r*\ :sub:`c` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - Name
+     - Result
+   * - 0
+     - ``EQ``
+     - ``(A & M) == (B & M)``
+   * - 1
+     - ``NE``
+     - ``(A & M) != (B & M)``
+   * - 2
+     - ``LT``
+     - ``(A & M) < (B & M)``, unsigned
+   * - 3
+     - ``GT``
+     - ``(A & M) > (B & M)``, unsigned
+   * - 4
+     - ``VALID``
+     - the valid bit of container A
+   * - 5, 7
+     - ``FALSE``
+     - 0
+   * - 6
+     - ``TRUE``
+     - 1
+
+The row *r* = *r*\ :sub:`0` + 2 *r*\ :sub:`1` + 4 *r*\ :sub:`2` + 8
+*r*\ :sub:`3` selects the outcome ``GW_TABLE[2r+1:2r]``: 0 runs the table
+with predicate bit ``gateway`` 0, 1 runs it with ``gateway`` 1, and 2 or 3
+skips it. A skipped table selects no result, runs no action and no stateful
+unit, and the next-table value becomes ``GW_CTRL.next``. With
+``GW_CTRL.enable`` clear the table always runs and ``gateway`` is 0.
 
 Actions
 -------
@@ -441,11 +520,11 @@ its own container, with *w* the container's width:
   container, or zero.
 * The predicate: when ``pred_en`` is set the slot runs only when predicate
   bit ``pred_idx`` differs from ``pred_inv``. Predicate bits are 0 ``hit``,
-  1 the gateway result (*not built*, reads 0), 2 and 3 the outputs of SALU 0
-  and 1 (*not built*, read 0).
+  1 ``gateway``, and 2 and 3 the outputs of SALU 0 and SALU 1 (see `Stateful
+  ALUs`_).
 
-All operands are read from the PHV as it entered the action phase, so slots
-never see each other's results. A slot that runs with an operation other than
+All operands are read from the action PHV, so slots never see each other's
+results. A slot that runs with an operation other than
 ``NOP`` sets its container's valid bit, except ``INVALID``.
 
 .. list-table::
@@ -502,26 +581,215 @@ never see each other's results. A slot that runs with an operation other than
 
 A stage that does not run executes no slot.
 
-Stateful ALUs, counters and meters (*not built*)
-------------------------------------------------
+The stage's output PHV is the action PHV with the stage's writes applied in
+this order, a later write to the same container replacing an earlier one: the
+VLIW slots, the SALU 0 output, the SALU 1 output, and the meter color.
 
-Each stage has two SALUs of 16K x 32 bits, 8K counter pairs and 1K meters.
-Their indices come from the match result (the resource index), never from
-action data, so that the read can start as soon as the result is selected.
-A row is read, modified and written back once per clock, and a packet or a
-control access that follows another to the same row at any distance up to the
-row's read-to-write distance sees the earlier update by forwarding, never by
-a stall. The meter spans more clocks than the stage's action phase. Its color
-is written into the PHV of the same packet before the packet leaves the
-stage's output register two clocks late, through a side path of the stage's
-delay line, and the first stage to see the color is stage *k* + 1 in every
-dependency setting.
+Action map
+----------
 
-A meter row holds the token state and the profile (rates and burst sizes). A
-control write to a meter row replaces the whole row, and the packets behind it
-use the new row in full, profile included, also for the refill that they
-compute before the loop. A packet's write-back carries the row it computed
-from, so a profile written by control is never overwritten by an older copy.
+``ACTION_MAP`` gives each of the 32 action ids an 8-bit entry
+(``action_map_t``): bits 1:0 the SALU 0 instruction, bit 2 SALU 0 enable,
+bits 4:3 the SALU 1 instruction, bit 5 SALU 1 enable, bit 6 counter enable,
+bit 7 meter enable. When the table runs, the action it selects (hit or miss)
+chooses through this map which stateful units update for the packet. Every
+stateful unit is addressed by the packet's resource index *n*, which comes
+only from the match result.
+
+Stateful ALUs
+-------------
+
+Each stage has SALU 0 and SALU 1. Each owns a register array of 16K x 32 bits,
+held as 4,096 rows of 128 bits, and has four instructions in the banked
+registers ``SALU[s][i]``. An instruction (``salu_instr_t``) views the array as
+cells of *w* = 8, 16, 32 or 64 bits (``width`` 0 to 3), alone or as a pair
+(``paired``). A unit is one cell, or a pair of cells, of *u* = *w* or 2\ *w*
+bits, and unit *n* is the bits ``[(n*u) mod 128 +: u]`` of row
+``((n*u) div 128) mod 4096``. The cell ``lo`` is the low *w* bits of the unit
+and ``hi``, in a pair, the high *w* bits. A single cell has no ``hi``: it reads
+as zero and is never written. Every other bit of the row is left unchanged.
+
+All arithmetic is unsigned modulo 2\ :sup:`w`. The operands are:
+
+* P, container ``operand`` of the match PHV, zero-extended (zero when the
+  select is above 223), cut to *w* bits.
+* C0 and C1, the instruction's ``const0`` and ``const1`` sign-extended from
+  32 bits and cut to *w* bits.
+
+Comparator *c* (0 or 1) compares L, which is ``hi`` when ``cmp_c_hi`` is set
+and ``lo`` otherwise, with R, which is P when ``cmp_c_phv`` is set and C\ *c*
+otherwise. Its ``op`` is 0 false, 1 true, 2 ``L == R``, 3 ``L != R``,
+4 ``L < R``, 5 ``L >= R``, 6 ``L > R``, 7 ``L <= R``. The conditions are
+``cond_lo = lo_cond[2*cmp1 + cmp0]`` and ``cond_hi = hi_cond[2*cmp1 + cmp0]``.
+
+When ``cond_lo`` holds, ``lo`` becomes ``lo_op(lo, X)`` with X = P if
+``lo_phv`` is set and C0 otherwise. When ``cond_hi`` holds in a pair, ``hi``
+becomes ``hi_op(hi, X)`` with X = P if ``hi_phv`` is set and C1 otherwise. The
+update ops are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - Name
+     - New value
+   * - 0, 7
+     - ``KEEP``
+     - unchanged
+   * - 1
+     - ``SET``
+     - X
+   * - 2
+     - ``ADD``
+     - cell + X
+   * - 3
+     - ``SUB``
+     - cell - X
+   * - 4
+     - ``SADD``
+     - cell + X, saturating at 2\ :sup:`w` - 1
+   * - 5
+     - ``SSUB``
+     - cell - X, saturating at 0
+   * - 6
+     - ``RSUB``
+     - X - cell
+
+The output V (``out_sel``) is none (0), the old ``lo`` (1), the old ``hi``
+(2), the new ``lo`` (3), the new ``hi`` (4), comparator 0 (5), comparator 1
+(6) or ``cond_lo`` (7), the last three as 0 or 1. When V is not none and
+``out_cont`` is below 224, V is written into container ``out_cont`` (its low
+bits, cut to the container's width) and the container's valid bit is set.
+Predicate bit 2 (SALU 0) or 3 (SALU 1) is 1 when V is not none and not zero
+over *w* bits, and 0 otherwise, also when the SALU does not run.
+
+The SALU does one read-modify-write per clock at any row, including the same
+row every clock. Each cell therefore ends equal to the updates of the packets
+and control slots that reached it, applied one by one in stream order, and
+every packet sees the state left by every slot ahead of it.
+
+Counters
+--------
+
+Each stage has 8,192 counter pairs. Pair *n* is held in one 128-bit row, with
+the packet count in bits 63:0 and the byte count in bits 127:64. A packet with
+the counter enabled adds 1 to the packet count and its packet length (H92 bits
+13:0 of the match PHV) to the byte count of pair ``n mod 8192``, both modulo
+2\ :sup:`64`.
+
+Meters
+------
+
+Each stage has 1,024 two-rate three-color meters after RFC 2698, "A Two Rate
+Three Color Marker". A packet with the meter enabled uses meter ``n mod 1024``.
+The meter row (``meter_row_t``, 256 bits) holds, from bit 0 upwards:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 39:0
+     - ``tc``
+     - committed bucket, in units of 2\ :sup:`-16` byte
+   * - 79:40
+     - ``tp``
+     - peak bucket, in units of 2\ :sup:`-16` byte
+   * - 127:80
+     - ``last``
+     - meter time of the last update
+   * - 143:128
+     - ``cir``
+     - committed rate, ``mant[11:0] * 2^exp[15:12]`` units of 2\ :sup:`-16`
+       byte per meter-time unit
+   * - 159:144
+     - ``pir``
+     - peak rate, same format
+   * - 183:160
+     - ``cbs``
+     - committed burst size, bytes
+   * - 207:184
+     - ``pbs``
+     - peak burst size, bytes
+   * - 208
+     - ``aware``
+     - color-aware mode
+   * - 255:209
+     - reserved
+     - kept as written
+
+For a packet with meter time *t* (``{H94, W62}`` of the match PHV) and length
+*B* bytes (H92 bits 13:0), with *b* = *B* * 2\ :sup:`16`:
+
+1. The elapsed time is *e* = ``(t - last) mod 2^48``, taken as 0 when it is
+   2\ :sup:`47` or more, and limited to 2\ :sup:`24` - 1.
+2. The refills are ``Ac = (e * cir.mant) << cir.exp`` and
+   ``Ap = (e * pir.mant) << pir.exp``, exact.
+3. ``Tc = min(tc + Ac, cbs * 2^16)`` and ``Tp = min(tp + Ap, pbs * 2^16)``.
+4. The pre-color is green in color-blind mode, and in color-aware mode
+   bits 1:0 of B61 of the match PHV (0 green, 1 yellow, 2 or 3 red).
+5. If the pre-color is red or ``Tp < b``, the packet is red. Otherwise, if
+   the pre-color is yellow or ``Tc < b``, it is yellow and ``Tp`` is reduced
+   by *b*. Otherwise it is green and both are reduced by *b*.
+6. The row is written back with ``tc = Tc``, ``tp = Tp`` and ``last = t``,
+   the rest unchanged.
+7. The color (0 green, 1 yellow, 2 red) is written into B61 of the stage's
+   output PHV with its valid bit set.
+
+Note that the elapsed-time limit means a bucket whose rate would take longer
+than 2\ :sup:`24` - 1 meter-time units to fill it from empty refills at most
+``(2^24 - 1) * rate`` after an idle gap. Software that needs a longer gap to
+count sets a larger rate or a smaller burst.
+
+Meters, like counters and SALUs, do one read-modify-write per clock at any
+row, and the state each packet sees and leaves is that of stream order. A
+control write replaces the whole row, and the packets behind it use the new
+row in full, profile included, for their refill and their write-back.
+
+Dependencies and latency
+------------------------
+
+``DEPENDENCY`` of stage *k* (1 to 11) sets how stage *k* follows stage
+*k* - 1. Stage 0 always takes the parser's output and its setting is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Match PHV of stage *k*
+     - Action PHV of stage *k*
+     - Output PHV of stage *k*
+     - Clocks added
+   * - match (0, and 3)
+     - output PHV of *k* - 1
+     - its match PHV
+     - action PHV with *k*'s writes
+     - 9
+   * - action (1)
+     - match PHV of *k* - 1
+     - output PHV of *k* - 1
+     - action PHV with *k*'s writes
+     - 3
+   * - none (2)
+     - match PHV of *k* - 1
+     - action PHV of *k* - 1
+     - output PHV of *k* - 1 with *k*'s writes
+     - 1
+
+So under ``action`` the keys, gateway and stateful operands of stage *k* do
+not see the results of stage *k* - 1, but its VLIW operands do; under
+``none`` stage *k* sees none of them, and its writes are laid over the output
+of *k* - 1. When both stages write one container, the write of stage *k*
+stays. Whether stage *k* runs is always decided on the next-table value after
+stage *k* - 1, under every setting.
+
+A packet's latency is fixed by the program:
+``2 + parser + 9 + sum(added clocks of stages 1 to 11) + 8``, with the parser
+at 18 clocks in shallow mode and 38 in deep mode (see `Latency`_). Enabled
+and disabled stages count alike. The setting changes only while the pipeline
+is idle (see `Refused operations`_).
+
 
 Deparser
 ========
@@ -684,8 +952,8 @@ is held: the slave takes it, but applies it and answers only when ``busy``
 clears. Software therefore never loses an entry by issuing commands back to
 back, and a returning read never overwrites staging that software is
 refilling. A command whose op, stage or table is not listed answers SLVERR and
-sets ``ERR_STATUS.bad_cmd``. A control slot that no unit executes
-(for example a table that is not built) sets ``ERR_STATUS.unclaimed`` and
+sets ``ERR_STATUS.bad_cmd``. A control slot that no unit executes (an
+address beyond the table's size) sets ``ERR_STATUS.unclaimed`` and
 ``CMD_STATUS.unclaimed``, and a read of it returns zero data.
 
 Tables and their staging layout (table id in ``CMD[7:4]``):
@@ -713,18 +981,50 @@ Tables and their staging layout (table id in ``CMD[7:4]``):
      - instructions
      - ``action * 16 + chunk``, chunk 0 to 13
      - 0 to 19, slot 16 * chunk + *i* in bits ``40i+39:40i``
-   * - 4 to 9
-     - ternary, ternary action, SALU 0 and 1, counters, meters
-     - *not built*
-     -
+   * - 4
+     - ternary entry
+     - entry 0 to 255
+     - 0 to 11 (``tern_entry_t``)
+   * - 5
+     - chained ternary entry
+     - *p* 0 to 127, entries 2\ *p* and 2\ *p* + 1
+     - 0 to 21 (``tern_pair_t``)
+   * - 6, 7
+     - SALU 0, SALU 1 register rows
+     - row 0 to 4095
+     - 0 to 3
+   * - 8
+     - counter pairs
+     - pair 0 to 8191
+     - 0 to 3, packets in 0 and 1, bytes in 2 and 3
+   * - 9
+     - meter rows
+     - meter 0 to 1023
+     - 0 to 7 (``meter_row_t``)
 
 An entry in staging words is the packed structure from bit 0 upwards; for
 example exact entry 0 has its key in words 0 to 3 and
-``{valid, res_idx, ad_addr, action}`` in word 4 bits 31:0.
+``{valid, res_idx, ad_addr, action}`` in word 4 bits 31:0. A ternary entry has
+its value in words 0 to 4, its mask in words 5 to 9,
+``{valid, res_idx, ad_addr, action}`` in word 10 and ``{next_en, next_table}``
+in word 11 bits 4:0. A chained entry has the low value and mask in words 0 to
+9, the high value and mask in words 10 to 19, and the action fields in words
+20 and 21. Writing it sets both entries valid or invalid together and gives
+entry 2\ *p* + 1 the same action fields. Reading it returns the action fields
+of entry 2\ *p* and a valid bit that is the AND of the two entries' valid
+bits.
+
+A ternary write takes effect for the whole entry, value, mask, valid bit and
+action fields, and for both halves of a chained entry, at its place in the
+stream. A SALU, counter or meter slot enters the same read-modify-write
+pipeline as the packets: a write replaces the row, a read returns the row as
+the slots ahead of it left it, and a read-and-clear returns it and leaves
+zero, each in stream order with the packets' updates.
 
 A read-and-clear returns the row and writes zero to it. The ingress leaves the
-clock behind a read-and-clear slot idle, because the zero is written into a
-one-port RAM in the first clock that no packet reads it. A read returns zero in
+clock behind a read-and-clear slot idle, because for the exact ways, stash,
+action data and instructions the zero is written into a one-port RAM in the
+first clock that no packet reads it. A read returns zero in
 the staging words above the entry. A command to an address beyond a table's
 size is unclaimed, and so is an instruction chunk of 14 or 15.
 
@@ -864,15 +1164,67 @@ Stage registers (offsets below ``0x800`` are banked):
      - ``WAY0_ROWS``, ``WAY1_ROWS``
      - RW
      - [10:0] row mask, [26:16] row base
+   * - 0x024
+     - ``TERN_KEY``
+     - RW
+     - [5:0] ternary key length in bytes
    * - 0x040 to 0x07C
      - ``EXACT_KEY_SEL[0..15]``
      - RW
-     - [8:0] PHV byte of key byte *j*
+     - [8:0] PHV byte of exact key byte *j*
+   * - 0x080 to 0x11C
+     - ``TERN_KEY_SEL[0..39]``
+     - RW
+     - [8:0] PHV byte of ternary key byte *j*
+   * - 0x140
+     - ``GW_CTRL``
+     - RW
+     - [0] enable, [7:4] next table on a skip
+   * - 0x144
+     - ``GW_TABLE``
+     - RW
+     - outcome of row *r* in bits ``2r+1:2r``
+   * - 0x180 + 0x10 * *c*
+     - ``GW_CMP[c]``
+     - RW
+     - [7:0] container A, [15:8] container B, [18:16] op, [19] B is a
+       container; *c* 0 to 3
+   * - 0x184 + 0x10 * *c*
+     - ``GW_MASK[c]``
+     - RW
+     - mask
+   * - 0x188 + 0x10 * *c*
+     - ``GW_CONST[c]``
+     - RW
+     - constant B
+   * - 0x200 + 4 * *m*
+     - ``ACTION_MAP[m]``
+     - RW
+     - entry of action 4\ *m* + *i* in bits ``8i+7:8i``; *m* 0 to 7
+   * - 0x240 + 0x40 * *s* + 0x10 * *i*
+     - ``SALU_CTRL[s][i]``
+     - RW
+     - ``salu_ctrl_t``: [1:0] width, [2] paired, [5:3] cmp0 op, [6] cmp0 hi,
+       [7] cmp0 P, [10:8] cmp1 op, [11] cmp1 hi, [12] cmp1 P, [15:13] lo op,
+       [16] lo P, [19:17] hi op, [20] hi P, [23:21] output, [27:24]
+       ``lo_cond``, [31:28] ``hi_cond``
+   * - 0x244 + 0x40 * *s* + 0x10 * *i*
+     - ``SALU_CONST0[s][i]``
+     - RW
+     - C0
+   * - 0x248 + 0x40 * *s* + 0x10 * *i*
+     - ``SALU_CONST1[s][i]``
+     - RW
+     - C1
+   * - 0x24C + 0x40 * *s* + 0x10 * *i*
+     - ``SALU_OPER[s][i]``
+     - RW
+     - [7:0] operand container, [15:8] output container
    * - 0x800
      - ``DEPENDENCY``
      - RW
-     - [1:0] towards stage *k* - 1: 0 match, 1 action (*not built*), 2 none
-       (*not built*), 3 reserved and treated as match; not banked
+     - [1:0] towards stage *k* - 1: 0 match, 1 action, 2 none, 3 treated as
+       match; not banked
    * - 0x804
      - ``STAGE_STATUS``
      - RO
@@ -934,7 +1286,8 @@ counted.
 
 After reset the block sends one initialization slot per RAM row, 8,192 in all.
 Slot *r* writes zero into row *r* of every RAM that has that row: both exact
-ways, the action data, and row *r* of every instruction chunk. Initialization
+ways, the action data, row *r* of every instruction chunk, the ternary action
+fields, both SALU arrays, the counters and the meters. Initialization
 and flip slots never set the unclaimed status. ``STATUS.init_done``
 is set once the last of them has entered the pipeline. Register accesses work
 from the first clock after reset. The initialization slots are still in the
@@ -962,12 +1315,16 @@ for every packet of a program:
      - 2
    * - parser, shallow and deep mode
      - 18 and 38
-   * - each stage, match dependency
+   * - stage 0
      - 9
+   * - stages 1 to 11, each
+     - 9 under match, 3 under action, 1 under none
    * - deparser
      - 8
-   * - total, shallow and deep mode
+   * - total, all stages match-dependent, shallow and deep mode
      - 136 and 156
+   * - total, stages 1 to 11 none, shallow mode
+     - 48
 
 Requests that meet
 ==================
@@ -1007,5 +1364,17 @@ Requests that meet
      - The record is dropped whole and counted; the packet is not delayed.
    * - A write to ``ERR_STATUS`` in the clock an error is raised
      - The new error stays set.
-   * - A control write and a packet update of the same register cell
-     - Stream order, by forwarding (*not built*).
+   * - A control write, read or read-and-clear and packet updates of the same
+       register cell, counter pair or meter row, at any distance
+     - Stream order: the control slot sees every update ahead of it, and the
+       packets behind it see its write or clear.
+   * - Packets updating the same register cell, counter or meter, at any
+       distance including every clock
+     - Stream order, never stalled.
+   * - A ternary entry write and lookups of that entry
+     - Stream order, the whole entry: packets ahead see the old entry, packets
+       behind it the new one, both halves of a chained entry alike.
+   * - A VLIW slot, a SALU output and a meter color to one container
+     - The meter color, then SALU 1, then SALU 0, then the VLIW slot.
+   * - Stage *k* and stage *k* - 1 write one container
+     - The write of stage *k* stays, under every dependency setting.

@@ -95,7 +95,14 @@ package pzl_cfg_pkg;
   localparam logic [11:0] SREG_HASH_SEED1 = 12'h018;
   localparam logic [11:0] SREG_WAY0_ROWS = 12'h01C;
   localparam logic [11:0] SREG_WAY1_ROWS = 12'h020;
+  localparam logic [11:0] SREG_TERN_KEY = 12'h024;
   localparam logic [11:0] SREG_EXACT_KEY_SEL = 12'h040;
+  localparam logic [11:0] SREG_TERN_KEY_SEL = 12'h080;
+  localparam logic [11:0] SREG_GW_CTRL = 12'h140;
+  localparam logic [11:0] SREG_GW_TABLE = 12'h144;
+  localparam logic [11:0] SREG_GW_CMP = 12'h180;
+  localparam logic [11:0] SREG_ACTION_MAP = 12'h200;
+  localparam logic [11:0] SREG_SALU = 12'h240;
   localparam logic [11:0] SREG_BANKED_END = 12'h800;
   localparam logic [11:0] SREG_DEPENDENCY = 12'h800;
   localparam logic [11:0] SREG_STATUS = 12'h804;
@@ -125,6 +132,7 @@ package pzl_cfg_pkg;
   localparam logic [31:0] HASH_POLY1 = 32'h1EDC_6F41;
 
   localparam int unsigned ACTION_ID_W = 5;
+  localparam int unsigned NUM_ACTIONS = 1 << ACTION_ID_W;
   localparam int unsigned AD_ADDR_W = 12;
   localparam int unsigned RES_IDX_W = 14;
 
@@ -138,6 +146,193 @@ package pzl_cfg_pkg;
 
   localparam int unsigned EXACT_ENTRY_W = $bits(exact_entry_t);
   localparam int unsigned EXACT_RAM_W = EXACT_ENTRY_W * EXACT_ENTRIES_PER_ROW;
+
+  // ternary match
+  localparam int unsigned TERN_ENTRIES = 256;
+  localparam int unsigned TERN_IDX_W = $clog2(TERN_ENTRIES);
+  localparam int unsigned TERN_PAIRS = TERN_ENTRIES / 2;
+  localparam int unsigned TERN_W = 160;
+  localparam int unsigned TERN_KEY_BYTES = 40;
+  localparam int unsigned TERN_KEY_W = TERN_KEY_BYTES * 8;
+  localparam int unsigned TERN_HALF_BYTES = TERN_W / 8;
+  localparam int unsigned TERN_KEY_LEN_W = 6;
+
+  // action fields of a ternary entry, read by the winning index at result select
+  typedef struct packed {
+    logic                   next_en;
+    logic [3:0]             next_table;
+    logic                   valid;
+    logic [RES_IDX_W-1:0]   res_idx;
+    logic [AD_ADDR_W-1:0]   ad_addr;
+    logic [ACTION_ID_W-1:0] action;
+  } tern_action_t;
+
+  // staging layout of one entry (table TBL_TCAM)
+  typedef struct packed {
+    tern_action_t      act;
+    logic [TERN_W-1:0] mask;
+    logic [TERN_W-1:0] value;
+  } tern_entry_t;
+
+  // staging layout of a chained pair (table TBL_TCAM_PAIR), entries 2i and 2i+1
+  typedef struct packed {
+    tern_action_t      act;
+    logic [TERN_W-1:0] hi_mask;
+    logic [TERN_W-1:0] hi_value;
+    logic [TERN_W-1:0] lo_mask;
+    logic [TERN_W-1:0] lo_value;
+  } tern_pair_t;
+
+  localparam int unsigned TERN_ACT_W = $bits(tern_action_t) - 1;
+
+  // gateway
+  localparam int unsigned GW_CMPS = 4;
+  localparam int unsigned GW_ROWS = 1 << GW_CMPS;
+
+  typedef enum logic [2:0] {
+    GW_EQ    = 3'd0,
+    GW_NE    = 3'd1,
+    GW_LT    = 3'd2,
+    GW_GT    = 3'd3,
+    GW_VALID = 3'd4,
+    GW_FALSE = 3'd5,
+    GW_TRUE  = 3'd6
+  } gw_op_e;
+
+  // outcome of one truth-table row
+  typedef enum logic [1:0] {
+    GW_RUN_0 = 2'd0,
+    GW_RUN_1 = 2'd1,
+    GW_SKIP  = 2'd2,
+    GW_SKIP2 = 2'd3
+  } gw_outcome_e;
+
+  typedef struct packed {
+    logic [31:0] constant;
+    logic [31:0] mask;
+    logic        b_cont;
+    gw_op_e      op;
+    cont_idx_t   b_sel;
+    cont_idx_t   a_sel;
+  } gw_cmp_t;
+
+  typedef struct packed {
+    logic                                enable;
+    logic [3:0]                          skip_next;
+    logic [GW_ROWS-1:0][1:0]             table_bits;
+    gw_cmp_t [GW_CMPS-1:0]               cmp;
+  } gw_cfg_t;
+
+  // stateful units chosen by the action
+  localparam int unsigned NUM_SALU = 2;
+  localparam int unsigned SALU_INSTRS = 4;
+  localparam int unsigned SALU_ROWS = 4096;
+  localparam int unsigned SALU_ROW_W = 128;
+  localparam int unsigned SALU_ROW_IDX_W = $clog2(SALU_ROWS);
+  localparam int unsigned COUNTER_ROWS = 8192;
+  localparam int unsigned COUNTER_ROW_W = 128;
+  localparam int unsigned COUNTER_IDX_W = $clog2(COUNTER_ROWS);
+  localparam int unsigned METER_ROWS = 1024;
+  localparam int unsigned METER_ROW_W = 256;
+  localparam int unsigned METER_IDX_W = $clog2(METER_ROWS);
+
+  typedef struct packed {
+    logic       meter;
+    logic       counter;
+    logic       salu1_en;
+    logic [1:0] salu1_instr;
+    logic       salu0_en;
+    logic [1:0] salu0_instr;
+  } action_map_t;
+
+  typedef enum logic [1:0] {
+    CELL_8  = 2'd0,
+    CELL_16 = 2'd1,
+    CELL_32 = 2'd2,
+    CELL_64 = 2'd3
+  } cell_width_e;
+
+  typedef enum logic [2:0] {
+    SCMP_FALSE = 3'd0,
+    SCMP_TRUE  = 3'd1,
+    SCMP_EQ    = 3'd2,
+    SCMP_NE    = 3'd3,
+    SCMP_LT    = 3'd4,
+    SCMP_GE    = 3'd5,
+    SCMP_GT    = 3'd6,
+    SCMP_LE    = 3'd7
+  } salu_cmp_e;
+
+  typedef enum logic [2:0] {
+    SUPD_KEEP = 3'd0,
+    SUPD_SET  = 3'd1,
+    SUPD_ADD  = 3'd2,
+    SUPD_SUB  = 3'd3,
+    SUPD_SADD = 3'd4,
+    SUPD_SSUB = 3'd5,
+    SUPD_RSUB = 3'd6,
+    SUPD_KEEP2 = 3'd7
+  } salu_upd_e;
+
+  typedef enum logic [2:0] {
+    SOUT_NONE   = 3'd0,
+    SOUT_OLD_LO = 3'd1,
+    SOUT_OLD_HI = 3'd2,
+    SOUT_NEW_LO = 3'd3,
+    SOUT_NEW_HI = 3'd4,
+    SOUT_CMP0   = 3'd5,
+    SOUT_CMP1   = 3'd6,
+    SOUT_COND   = 3'd7
+  } salu_out_e;
+
+  // control word of one instruction, bit 0 upwards as in SALU_CTRL
+  typedef struct packed {
+    logic [3:0]  hi_cond;
+    logic [3:0]  lo_cond;
+    salu_out_e   out_sel;
+    logic        hi_phv;
+    salu_upd_e   hi_op;
+    logic        lo_phv;
+    salu_upd_e   lo_op;
+    logic        cmp1_phv;
+    logic        cmp1_hi;
+    salu_cmp_e   cmp1_op;
+    logic        cmp0_phv;
+    logic        cmp0_hi;
+    salu_cmp_e   cmp0_op;
+    logic        paired;
+    cell_width_e width;
+  } salu_ctrl_t;
+
+  typedef struct packed {
+    cont_idx_t   out_cont;
+    cont_idx_t   operand;
+    logic [31:0] const1;
+    logic [31:0] const0;
+    salu_ctrl_t  ctrl;
+  } salu_instr_t;
+
+  // meter row, bit 0 upwards
+  typedef struct packed {
+    logic [46:0] reserved;
+    logic        aware;
+    logic [23:0] pbs;
+    logic [23:0] cbs;
+    logic [15:0] pir;
+    logic [15:0] cir;
+    logic [47:0] last;
+    logic [39:0] tp;
+    logic [39:0] tc;
+  } meter_row_t;
+
+  typedef enum logic [1:0] {
+    COLOR_GREEN  = 2'd0,
+    COLOR_YELLOW = 2'd1,
+    COLOR_RED    = 2'd2
+  } color_e;
+
+  localparam int unsigned METER_TOKEN_FRAC = 16;
+  localparam int unsigned METER_ELAPSED_MAX = (1 << 24) - 1;
 
   typedef struct packed {
     logic                            enable;
@@ -155,12 +350,16 @@ package pzl_cfg_pkg;
     logic [EXACT_ROW_W-1:0]          row_mask1;
     logic [EXACT_ROW_W-1:0]          row_base1;
     logic [EXACT_KEY_BYTES-1:0][PHV_BYTE_IDX_W-1:0] key_sel;
+    logic [TERN_KEY_LEN_W-1:0]                      tern_len;
+    logic [TERN_KEY_BYTES-1:0][PHV_BYTE_IDX_W-1:0]  tern_sel;
+    gw_cfg_t                                        gw;
+    action_map_t [NUM_ACTIONS-1:0]                  action_map;
+    salu_instr_t [NUM_SALU-1:0][SALU_INSTRS-1:0]    salu;
   } stage_cfg_t;
 
   // action data and instructions
   localparam int unsigned AD_ROWS = 4096;
   localparam int unsigned AD_W = 256;
-  localparam int unsigned NUM_ACTIONS = 32;
   localparam int unsigned VLIW_SLOT_W = 40;
   localparam int unsigned VLIW_CHUNK_SLOTS = 16;
   localparam int unsigned VLIW_CHUNKS = NUM_CONT / VLIW_CHUNK_SLOTS;

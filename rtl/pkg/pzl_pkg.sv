@@ -63,7 +63,7 @@ package pzl_pkg;
     TBL_ACTION_DATA = 4'd2,
     TBL_INSTR       = 4'd3,
     TBL_TCAM        = 4'd4,
-    TBL_TCAM_ACTION = 4'd5,
+    TBL_TCAM_PAIR   = 4'd5,
     TBL_SALU0       = 4'd6,
     TBL_SALU1       = 4'd7,
     TBL_COUNTER     = 4'd8,
@@ -101,12 +101,15 @@ package pzl_pkg;
     phv_t                   phv;
   } slot_t;
 
-  // buses handed from a stage to its successor for the three dependency settings
+  // buses handed from a stage to its successor for the three dependency settings;
+  // the next-table taps are the values after this stage's result select
   typedef struct packed {
-    slot_t out;
-    slot_t match_d1;
-    slot_t match_d3;
-    slot_t act_d1;
+    slot_t      out;
+    slot_t      match_d1;
+    slot_t      match_d3;
+    slot_t      act_d1;
+    logic [3:0] next_d6;
+    logic [3:0] next_d8;
   } stage_bus_t;
 
   // ingress to parser

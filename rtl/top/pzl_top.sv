@@ -165,6 +165,8 @@ module pzl_top
   assign stage_bus[0].match_d1 = parser_out;
   assign stage_bus[0].match_d3 = parser_out;
   assign stage_bus[0].act_d1   = parser_out;
+  assign stage_bus[0].next_d6  = parser_out.next_table;
+  assign stage_bus[0].next_d8  = parser_out.next_table;
 
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_stage
     pzl_stage #(
