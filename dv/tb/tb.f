@@ -1,3 +1,4 @@
++incdir+dv/tests
 dv/model/pzl_model_pkg.sv
 dv/model/pzl_programs_pkg.sv
 dv/model/pzl_hex_reader_pkg.sv

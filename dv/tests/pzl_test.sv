@@ -619,7 +619,12 @@ module pzl_test
     finish(1000);
   endtask
 
+  // tests of the match features and of the stateful units
+  `include "pzl_test_match.svh"
+  `include "pzl_test_stateful.svh"
+
   initial begin
+    bit found;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "l2l3";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     $display("test: %s seed %0d", test_name, seed);
@@ -638,8 +643,13 @@ module pzl_test
       "latency": test_latency();
       "cases": test_cases();
       default: begin
-        $error("test: unknown test %s", test_name);
-        $finish;
+        found = 1'b0;
+        dispatch_match(test_name, found);
+        if (!found) dispatch_stateful(test_name, found);
+        if (!found) begin
+          $error("test: unknown test %s", test_name);
+          $finish;
+        end
       end
     endcase
   end
