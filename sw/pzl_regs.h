@@ -63,7 +63,7 @@
 #define PZL_TBL_ACTION_DATA 2u
 #define PZL_TBL_INSTR 3u
 #define PZL_TBL_TCAM 4u
-#define PZL_TBL_TCAM_ACTION 5u
+#define PZL_TBL_TCAM_PAIR 5u
 #define PZL_TBL_SALU0 6u
 #define PZL_TBL_SALU1 7u
 #define PZL_TBL_COUNTER 8u
@@ -72,6 +72,31 @@
 #define PZL_EXACT_ADDR(way, row) ((((uint32_t)(way) & 1u) << 11) | ((uint32_t)(row) & 0x7FFu))
 #define PZL_STASH_ADDR(bank, entry) ((((uint32_t)(bank) & 1u) << 2) | ((uint32_t)(entry) & 3u))
 #define PZL_INSTR_ADDR(action, chunk) ((((uint32_t)(action) & 0x1Fu) << 4) | ((uint32_t)(chunk) & 0xFu))
+
+#define PZL_TERN_ENTRIES 256u
+#define PZL_SALU_ROWS 4096u
+#define PZL_COUNTER_PAIRS 8192u
+#define PZL_METERS 1024u
+
+/* ternary entry in staging: value words 0-4, mask 5-9, word 10 below, word 11 next table;
+   a chained entry: low value 0-4, low mask 5-9, high value 10-14, high mask 15-19, words 20 and 21 */
+#define PZL_TERN_WORDS 12u
+#define PZL_TERN_PAIR_WORDS 22u
+#define PZL_TERN_ACT_WORD(valid, res_idx, ad_addr, action)                                 \
+  ((((uint32_t)(valid) & 1u) << 31) | (((uint32_t)(res_idx) & 0x3FFFu) << 17) |            \
+   (((uint32_t)(ad_addr) & 0xFFFu) << 5) | ((uint32_t)(action) & 0x1Fu))
+#define PZL_TERN_NEXT_WORD(next_en, next_table) ((((uint32_t)(next_en) & 1u) << 4) | ((uint32_t)(next_table) & 0xFu))
+
+/* counter pair in staging: packets in words 0 and 1, bytes in words 2 and 3 */
+#define PZL_COUNTER_WORDS 4u
+
+/* meter row in staging, 8 words, bit 0 upwards: tc[39:0], tp[39:0], last[47:0], cir, pir, cbs[23:0],
+   pbs[23:0], aware; tokens in units of 2^-16 byte, rates mant * 2^exp such units per time unit */
+#define PZL_METER_WORDS 8u
+#define PZL_METER_RATE(exp, mant) ((((uint32_t)(exp) & 0xFu) << 12) | ((uint32_t)(mant) & 0xFFFu))
+#define PZL_COLOR_GREEN 0u
+#define PZL_COLOR_YELLOW 1u
+#define PZL_COLOR_RED 2u
 
 /* parser registers */
 #define PZL_PARSER_CFG 0x000u
@@ -90,7 +115,19 @@
 #define PZL_HASH_SEED1 0x018u
 #define PZL_WAY0_ROWS 0x01Cu
 #define PZL_WAY1_ROWS 0x020u
+#define PZL_TERN_KEY 0x024u
 #define PZL_EXACT_KEY_SEL(j) (0x040u + 4u * (uint32_t)(j))
+#define PZL_TERN_KEY_SEL(j) (0x080u + 4u * (uint32_t)(j))
+#define PZL_GW_CTRL 0x140u
+#define PZL_GW_TABLE 0x144u
+#define PZL_GW_CMP(c) (0x180u + 0x10u * (uint32_t)(c))
+#define PZL_GW_MASK(c) (0x184u + 0x10u * (uint32_t)(c))
+#define PZL_GW_CONST(c) (0x188u + 0x10u * (uint32_t)(c))
+#define PZL_ACTION_MAP(m) (0x200u + 4u * (uint32_t)(m))
+#define PZL_SALU_CTRL(s, i) (0x240u + 0x40u * (uint32_t)(s) + 0x10u * (uint32_t)(i))
+#define PZL_SALU_CONST0(s, i) (0x244u + 0x40u * (uint32_t)(s) + 0x10u * (uint32_t)(i))
+#define PZL_SALU_CONST1(s, i) (0x248u + 0x40u * (uint32_t)(s) + 0x10u * (uint32_t)(i))
+#define PZL_SALU_OPER(s, i) (0x24Cu + 0x40u * (uint32_t)(s) + 0x10u * (uint32_t)(i))
 #define PZL_DEPENDENCY 0x800u
 #define PZL_STAGE_STATUS 0x804u
 
@@ -102,6 +139,67 @@
 #define PZL_DEP_MATCH 0u
 #define PZL_DEP_ACTION 1u
 #define PZL_DEP_NONE 2u
+
+/* gateway */
+#define PZL_GW_CTRL_WORD(enable, skip_next) (((uint32_t)(enable) & 1u) | (((uint32_t)(skip_next) & 0xFu) << 4))
+#define PZL_GW_EQ 0u
+#define PZL_GW_NE 1u
+#define PZL_GW_LT 2u
+#define PZL_GW_GT 3u
+#define PZL_GW_VALID 4u
+#define PZL_GW_FALSE 5u
+#define PZL_GW_TRUE 6u
+#define PZL_GW_RUN_0 0u
+#define PZL_GW_RUN_1 1u
+#define PZL_GW_SKIP 2u
+#define PZL_GW_CMP_WORD(a, b, op, b_cont)                                                  \
+  (((uint32_t)(a) & 0xFFu) | (((uint32_t)(b) & 0xFFu) << 8) | (((uint32_t)(op) & 7u) << 16) | \
+   (((uint32_t)(b_cont) & 1u) << 19))
+
+/* action map entry, 8 bits per action, four actions per word */
+#define PZL_MAP_SALU0(instr) (0x4u | ((uint32_t)(instr) & 3u))
+#define PZL_MAP_SALU1(instr) (0x20u | (((uint32_t)(instr) & 3u) << 3))
+#define PZL_MAP_COUNTER 0x40u
+#define PZL_MAP_METER 0x80u
+
+/* stateful ALU instruction control word */
+#define PZL_CELL_8 0u
+#define PZL_CELL_16 1u
+#define PZL_CELL_32 2u
+#define PZL_CELL_64 3u
+#define PZL_SCMP_FALSE 0u
+#define PZL_SCMP_TRUE 1u
+#define PZL_SCMP_EQ 2u
+#define PZL_SCMP_NE 3u
+#define PZL_SCMP_LT 4u
+#define PZL_SCMP_GE 5u
+#define PZL_SCMP_GT 6u
+#define PZL_SCMP_LE 7u
+#define PZL_SUPD_KEEP 0u
+#define PZL_SUPD_SET 1u
+#define PZL_SUPD_ADD 2u
+#define PZL_SUPD_SUB 3u
+#define PZL_SUPD_SADD 4u
+#define PZL_SUPD_SSUB 5u
+#define PZL_SUPD_RSUB 6u
+#define PZL_SOUT_NONE 0u
+#define PZL_SOUT_OLD_LO 1u
+#define PZL_SOUT_OLD_HI 2u
+#define PZL_SOUT_NEW_LO 3u
+#define PZL_SOUT_NEW_HI 4u
+#define PZL_SOUT_CMP0 5u
+#define PZL_SOUT_CMP1 6u
+#define PZL_SOUT_COND 7u
+#define PZL_SALU_WIDTH(w) ((uint32_t)(w) & 3u)
+#define PZL_SALU_PAIRED (1u << 2)
+#define PZL_SALU_CMP0(op, hi, phv) ((((uint32_t)(op) & 7u) << 3) | (((uint32_t)(hi) & 1u) << 6) | (((uint32_t)(phv) & 1u) << 7))
+#define PZL_SALU_CMP1(op, hi, phv) ((((uint32_t)(op) & 7u) << 8) | (((uint32_t)(hi) & 1u) << 11) | (((uint32_t)(phv) & 1u) << 12))
+#define PZL_SALU_LO(op, phv) ((((uint32_t)(op) & 7u) << 13) | (((uint32_t)(phv) & 1u) << 16))
+#define PZL_SALU_HI(op, phv) ((((uint32_t)(op) & 7u) << 17) | (((uint32_t)(phv) & 1u) << 20))
+#define PZL_SALU_OUT(sel) (((uint32_t)(sel) & 7u) << 21)
+#define PZL_SALU_LO_COND(tt) (((uint32_t)(tt) & 0xFu) << 24)
+#define PZL_SALU_HI_COND(tt) (((uint32_t)(tt) & 0xFu) << 28)
+#define PZL_SALU_OPER_WORD(operand, out_cont) (((uint32_t)(operand) & 0xFFu) | (((uint32_t)(out_cont) & 0xFFu) << 8))
 
 /* deparser registers */
 #define PZL_EMIT(e) (0x000u + 4u * (uint32_t)(e))
