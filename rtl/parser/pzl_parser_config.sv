@@ -79,9 +79,20 @@ module pzl_parser_config
   parser_entry_t                                         loaded;
   logic          [ EXTRACT_END_W-1:0]                    staging_end;
 
+  // a commit writes the match fields first and the action fields one clock later, because an
+  // engine compares in one clock and selects the action row in the next; every transition then
+  // sees one whole entry
+  logic                                                  act_pending_r;
+  logic          [   ENTRY_IDX_W-1:0]                    act_idx_r;
+  parser_entry_t                                         act_entry_r;
+  logic          [ EXTRACT_END_W-1:0]                    act_end_r;
+
   // an entry never committed since reset loads as zero
   always_comb begin
-    loaded       = entry_written_r[entry_idx] ? entry_data_r[entry_idx] : '0;
+    loaded = entry_written_r[entry_idx] ? entry_data_r[entry_idx] : '0;
+    if (act_pending_r && (act_idx_r == entry_idx)) begin
+      loaded = act_entry_r;
+    end
     loaded.valid = entry_valid_r[entry_idx];
   end
 
@@ -136,7 +147,9 @@ module pzl_parser_config
       staging_r       <= '0;
       entry_valid_r   <= '0;
       entry_written_r <= '0;
+      act_pending_r   <= 1'b0;
     end else begin
+      act_pending_r <= commit_hit && i_ring.write;
       staging_r <= staging_nxt;
       if (cfg_hit && i_ring.write) begin
         cfg_r <= i_ring.data[15:0];
@@ -151,8 +164,21 @@ module pzl_parser_config
   // entry fields sit behind the valid bits and need no reset
   always_ff @(posedge i_clk) begin
     if (commit_hit && i_ring.write) begin
-      entry_data_r[entry_idx]  <= staging_r;
-      extract_end_r[entry_idx] <= staging_end;
+      entry_data_r[entry_idx].state_value <= staging_r.state_value;
+      entry_data_r[entry_idx].state_mask  <= staging_r.state_mask;
+      entry_data_r[entry_idx].la_value    <= staging_r.la_value;
+      entry_data_r[entry_idx].la_mask     <= staging_r.la_mask;
+      act_idx_r                           <= entry_idx;
+      act_entry_r                         <= staging_r;
+      act_end_r                           <= staging_end;
+    end
+    if (act_pending_r) begin
+      entry_data_r[act_idx_r].next_state  <= act_entry_r.next_state;
+      entry_data_r[act_idx_r].advance     <= act_entry_r.advance;
+      entry_data_r[act_idx_r].next_la_off <= act_entry_r.next_la_off;
+      entry_data_r[act_idx_r].done        <= act_entry_r.done;
+      entry_data_r[act_idx_r].extract     <= act_entry_r.extract;
+      extract_end_r[act_idx_r]            <= act_end_r;
     end
   end
 
@@ -209,6 +235,11 @@ module pzl_parser_config
       {cfg_hit, staging_hit, commit_hit, load_hit}
   ))
   else $error("pzl_parser_config: register decode overlaps");
+
+  a_commit_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_pending_r |-> !(commit_hit && i_ring.write))
+  else $error("pzl_parser_config: commits one clock apart");
 
   a_ring_ack_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
