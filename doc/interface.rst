@@ -353,10 +353,12 @@ at a header boundary is parsed on with zero lookahead bytes, so it can end with
 clean parse. Errors never stop the packet.
 
 The parse depth changes only while the pipeline is idle (see `Refused
-operations`_). Parser entries are written through the configuration ring.
-A packet in flight may see either version of an entry that changes, so a
-parse graph is changed while the ingress is disabled or in entries that
-traffic cannot reach.
+operations`_). Parser entries are written through the configuration ring,
+and ``PCOMMIT`` takes effect between two transitions: every transition of
+every packet uses either the whole old or the whole new entry. A packet in
+flight may still use the old entry in one transition and the new entry in a
+later one, so a parse graph whose entries depend on each other is changed
+while the ingress is disabled, or in entries that traffic cannot reach.
 
 Match-action stages
 ===================
@@ -1345,8 +1347,9 @@ Requests that meet
      - Stream order of their slots.
    * - Two lookups and a cuckoo move
      - The key is found throughout (copy first, then overwrite).
-   * - A ring write to a parser entry under traffic
-     - Packets in flight see the old or the new entry; the order is free.
+   * - A parser entry commit under traffic
+     - Each transition uses the whole old or the whole new entry; which one a
+       packet in flight meets is free.
    * - A ring write under traffic to ``PARSER_CFG``, ``EMIT``, a digest
        register or ``CTRL.first_table``
      - Packets in flight may see the old or the new value; the order is free.
