@@ -103,12 +103,25 @@ module tb;
 
   typedef struct {
     slot_t  slot;
+    slot_t  alt;
+    bit     either;
     longint due;
     int     tag;
     bit     pkt;
   } expect_t;
 
   pzl_parser_ref model;
+
+  // entry swapped under traffic, two versions
+  int swap_entry;
+  ref_entry_t swap_version[2];
+  int swap_commits[2];
+  int swap_packets[2];
+  int swap_seen_a[2];
+  int swap_seen_b[2];
+  int swap_alike[2];
+  int swap_torn[2];
+
   item_t pending_q[$];
   expect_t expect_q[$];
   longint claim_expect_q[$];
@@ -174,11 +187,17 @@ module tb;
     ref_result_t res;
     int d;
     e.slot = it.slot;
-    e.due  = cycle + latency();
-    e.tag  = it.tag;
-    e.pkt  = (it.slot.kind == SLOT_PKT);
-    if (e.pkt) begin
+    e.alt = it.slot;
+    e.either = 0;
+    e.due = cycle + latency();
+    e.tag = it.tag;
+    e.pkt = (it.slot.kind == SLOT_PKT);
+    if (e.pkt && swap_entry >= 0) begin
+      swap_expect(it, e, res);
+    end else if (e.pkt) begin
       model.parse(it.slice, int'(it.byte_count), it.bad_hdr, deep, e.slot.phv, res);
+    end
+    if (e.pkt) begin
       if (deep) err_seen_deep[res.err]++;
       else err_seen_shallow[res.err]++;
       d = int'(cycle - last_two_pass);
@@ -227,7 +246,8 @@ module tb;
         if (expect_q.size() > 0 && expect_q[0].due == cycle) begin
           expect_t e;
           e = expect_q.pop_front();
-          compare_slot(e);
+          if (e.either) swap_check(e);
+          else compare_slot(e);
           if (e.pkt) pkts_checked++;
           else others_checked++;
         end else if (out_bus.kind !== SLOT_IDLE) begin
@@ -942,6 +962,204 @@ module tb;
     if (rdata !== 32'd0) fail("PCOMMIT read not zero");
   endtask
 
+  // entry commits under traffic
+  localparam int SWAP_BASE = 240;
+  localparam int SWAP_ENTRY = SWAP_BASE + 2;
+  localparam int S_SWAP_HEAD = 8'h60;
+  localparam int S_SWAP_ENTRY = 8'h61;
+  localparam int S_SWAP_A = 8'h62;
+  localparam int S_SWAP_B = 8'h63;
+  localparam int S_SWAP_OTHER = 8'h64;
+  localparam int SWAP_TAG = 16'h9100;
+  localparam int SELECT_A = 16'hA5A5;
+  localparam int SELECT_B = 16'h5A5A;
+  localparam int MARK_A = 16'hA1A2;
+  localparam int MARK_B = 16'hB1B2;
+  localparam int SWAP_COMMITS = 300;
+
+  // both versions of the entry that the packet meets, run alone
+  task automatic swap_expect(item_t it, inout expect_t e, output ref_result_t res);
+    ref_result_t res_b;
+    ref_entry_t  kept;
+    kept = model.entry[swap_entry];
+    model.entry[swap_entry] = swap_version[0];
+    model.parse(it.slice, int'(it.byte_count), it.bad_hdr, deep, e.slot.phv, res);
+    model.entry[swap_entry] = swap_version[1];
+    model.parse(it.slice, int'(it.byte_count), it.bad_hdr, deep, e.alt.phv, res_b);
+    model.entry[swap_entry] = kept;
+    e.either = 1;
+    if (res.second_pass != res_b.second_pass)
+      fail("swap packet takes a second pass in one version only");
+  endtask
+
+  task automatic swap_check(expect_t e);
+    int m;
+    checks++;
+    m = deep ? 1 : 0;
+    swap_packets[m]++;
+    if (e.slot === e.alt && out_bus === e.slot) swap_alike[m]++;
+    else if (out_bus === e.slot) swap_seen_a[m]++;
+    else if (out_bus === e.alt) swap_seen_b[m]++;
+    else begin
+      swap_torn[m]++;
+      fail($sformatf(
+           "slot %0d at cycle %0d matches neither entry version: err %0d payload %0d, A %0d %0d, B %0d %0d",
+           e.tag,
+           cycle,
+           cont_of(
+               out_bus, 154
+           ),
+           cont_of(
+               out_bus, 153
+           ),
+           cont_of(
+               e.slot, 154
+           ),
+           cont_of(
+               e.slot, 153
+           ),
+           cont_of(
+               e.alt, 154
+           ),
+           cont_of(
+               e.alt, 153
+           )
+           ));
+    end
+  endtask
+
+  // each version writes its own containers, so any mix of the two shows in the PHV
+  function automatic int swap_cont(int version, int j);
+    if (j < 8) return cw(32 + 8 * version + j);
+    if (j < 12) return ch(48 + 4 * version + j - 8);
+    return cb(16 + 4 * version + j - 12);
+  endfunction
+
+  function automatic void build_swap_versions();
+    ref_entry_t e;
+    e = new_entry(S_SWAP_ENTRY, 32'(SELECT_A) << 16, 32'hFFFF_0000, S_SWAP_A, 12, 3, 0);
+    for (int j = 0; j < REF_EXTRACTS; j++) begin
+      e.x_enable[j] = (j != 5);
+      e.x_cont[j]   = 8'(swap_cont(0, j));
+      e.x_offset[j] = 8'((3 * j) % 25);
+    end
+    swap_version[0] = e;
+    e = new_entry(S_SWAP_ENTRY, 32'(SELECT_B) << 16, 32'hFFFF_0000, S_SWAP_B, 20, 1, 0);
+    for (int j = 0; j < REF_EXTRACTS; j++) begin
+      e.x_enable[j] = (j != 11);
+      e.x_cont[j]   = 8'(swap_cont(1, j));
+      e.x_offset[j] = 8'((5 * j + 1) % 29);
+    end
+    swap_version[1] = e;
+  endfunction
+
+  task automatic program_swap_graph();
+    ref_entry_t e;
+    if (graph.size() > SWAP_BASE) fail("parse graph reaches the swap entries");
+    build_swap_versions();
+    e = new_entry(S_SWAP_HEAD, 32'(SWAP_TAG) << 16, 32'hFFFF_0000, S_SWAP_HEAD, 4, 0, 0);
+    add_x(e, cw(24), 0);
+    commit_entry(SWAP_BASE, e);
+    e = new_entry(S_SWAP_HEAD, 0, 0, S_SWAP_ENTRY, 6, 2, 0);
+    add_x(e, ch(40), 0);
+    add_x(e, cw(25), 2);
+    commit_entry(SWAP_BASE + 1, e);
+    commit_entry(SWAP_ENTRY, swap_version[0]);
+    // neither select
+    e = new_entry(S_SWAP_ENTRY, 0, 0, S_SWAP_OTHER, 2, 0, 0);
+    add_x(e, cw(48), 0);
+    add_x(e, ch(56), 1);
+    commit_entry(SWAP_BASE + 3, e);
+    e = new_entry(S_SWAP_A, 32'(MARK_A) << 16, 32'hFFFF_0000, 0, 4, 0, 1);
+    add_x(e, cw(50), 0);
+    commit_entry(SWAP_BASE + 4, e);
+    e = new_entry(S_SWAP_B, 32'(MARK_B) << 16, 32'hFFFF_0000, 0, 4, 0, 1);
+    add_x(e, cw(51), 0);
+    commit_entry(SWAP_BASE + 5, e);
+    e = new_entry(S_SWAP_OTHER, 0, 0, 0, 1, 0, 1);
+    add_x(e, cw(49), 0);
+    commit_entry(SWAP_BASE + 6, e);
+    write_cfg(S_SWAP_HEAD, 0);
+  endtask
+
+  // filler bytes stay below 0x80, clear of the tag, selects and marks
+  function automatic void put_low(ref bytes_t q, input int n);
+    repeat (n) q.push_back(8'(rnd32() & 32'h7F));
+  endfunction
+
+  function automatic item_t swap_item();
+    bytes_t q;
+    item_t it;
+    int tags;
+    int start;
+    bit use_b;
+    tags  = rnd(deep ? 14 : 6);
+    use_b = 1'(rnd(2));
+    repeat (tags) begin
+      put16(q, SWAP_TAG);
+      put_low(q, 2);
+    end
+    put_low(q, 6);
+    start = q.size();
+    put_low(q, 2);
+    put16(q, use_b ? SELECT_B : SELECT_A);
+    put_low(q, 40);
+    if (use_b) begin
+      q[start+21] = 8'(MARK_B >> 8);
+      q[start+22] = 8'(MARK_B);
+    end else begin
+      q[start+15] = 8'(MARK_A >> 8);
+      q[start+16] = 8'(MARK_A);
+    end
+    put_low(q, rnd(32));
+    it = packet_item(q, 0, 0);
+    it.byte_count = 9'(q.size());
+    // a few cut short, where no version can reach a second pass
+    if (tags < 5 && rnd(16) == 0) it.byte_count = 9'(start - 2 + rnd(36));
+    for (int j = 0; j < REF_EXTRACTS; j++) begin
+      it.slot.phv.valid[swap_cont(0, j)] = 1'b0;
+      it.slot.phv.valid[swap_cont(1, j)] = 1'b0;
+    end
+    for (int c = cw(48); c <= cw(51); c++) it.slot.phv.valid[c] = 1'b0;
+    it.slot.phv.valid[ch(56)] = 1'b0;
+    return it;
+  endfunction
+
+  // back-to-back packets while the entry flips between its versions
+  task automatic swap_phase(int commits);
+    int m;
+    bit stop;
+    m = deep ? 1 : 0;
+    commit_entry(SWAP_ENTRY, swap_version[0]);
+    drain();
+    swap_entry = SWAP_ENTRY;
+    stop = 0;
+    fork
+      begin
+        while (!stop) begin
+          while (pending_q.size() < 4) send(swap_item());
+          tick();
+        end
+      end
+      begin
+        for (int n = 0; n < commits; n++) begin
+          commit_entry(SWAP_ENTRY, swap_version[(n+1)%2]);
+          swap_commits[m]++;
+        end
+        stop = 1;
+      end
+    join
+    drain();
+    swap_entry = -1;
+    if (swap_torn[m] != 0) fail($sformatf("%0d packets met a torn entry", swap_torn[m]));
+    if (swap_seen_a[m] == 0 || swap_seen_b[m] == 0)
+      fail("a version of the swapped entry never seen");
+    $display(
+        "entry commits under traffic, %s: %0d commits, %0d packets, %0d A, %0d B, %0d torn, %0d alike",
+        deep ? "deep" : "shallow", swap_commits[m], swap_packets[m], swap_seen_a[m],
+        swap_seen_b[m], swap_torn[m], swap_alike[m]);
+  endtask
+
   int seed;
 
   initial begin
@@ -951,6 +1169,7 @@ module tb;
     model = new();
     errors = 0;
     tag_next = 0;
+    swap_entry = -1;
     deep = 1'b0;
     ring_in = '0;
     rst_n = 1'b0;
@@ -1021,6 +1240,12 @@ module tb;
     program_graph();
     random_traffic(200, 10, 2);
     drain();
+
+    // entry commits under traffic, both modes
+    program_swap_graph();
+    swap_phase(SWAP_COMMITS);
+    set_deep(1);
+    swap_phase(SWAP_COMMITS);
 
     // every check ran
     for (int k = 0; k < 5; k++) begin
