@@ -1,0 +1,2 @@
+-f rtl/stage/stage.f
+dv/unit/gateway/tb.sv
