@@ -19,8 +19,15 @@ module pzl_stage_cfg
   localparam logic [RING_ADDR_W-1:0] BASE = RING_ADDR_W'(STAGE_BASE + STAGE_ID * STAGE_STRIDE);
   localparam int unsigned OFFSET_W = 12;
   localparam logic [OFFSET_W-1:0] KEY_SEL_END = SREG_EXACT_KEY_SEL + OFFSET_W'(4 * EXACT_KEY_BYTES);
+  localparam logic [OFFSET_W-1:0] TERN_SEL_END = SREG_TERN_KEY_SEL + OFFSET_W'(4 * TERN_KEY_BYTES);
+  localparam logic [OFFSET_W-1:0] GW_CMP_END = SREG_GW_CMP + OFFSET_W'(16 * GW_CMPS);
+  localparam int unsigned MAP_PER_WORD = 4;
+  localparam logic [OFFSET_W-1:0] ACTION_MAP_END = SREG_ACTION_MAP +
+      OFFSET_W'(4 * NUM_ACTIONS / MAP_PER_WORD);
+  localparam logic [OFFSET_W-1:0] SALU_END = SREG_SALU + OFFSET_W'(64 * NUM_SALU);
 
-  stage_cfg_t                bank_r       [2];
+  // a packed pair, so that synthesis keeps both banks as registers rather than a memory
+  stage_cfg_t [         1:0] bank_r;
   logic                      active_r;
   logic       [         1:0] dependency_r;
   ring_t                     ring_r;
@@ -43,10 +50,22 @@ module pzl_stage_cfg
   // banked register decode
   always_comb begin
     int unsigned sel_idx;
+    int unsigned tern_idx;
+    int unsigned cmp_idx;
+    int unsigned map_idx;
+    int unsigned salu_idx;
+    int unsigned instr_idx;
+    logic [6:2] salu_offset;
     banked_known = 1'b1;
     banked_rdata = '0;
     shadow_nxt   = shadow;
     sel_idx      = 32'(offset[5:2]);
+    tern_idx     = (32'(offset) - 32'(SREG_TERN_KEY_SEL)) >> 2;
+    cmp_idx      = 32'(offset[5:4]);
+    map_idx      = 32'(offset[4:2]);
+    salu_offset  = offset[6:2] - SREG_SALU[6:2];
+    salu_idx     = 32'(salu_offset[6]);
+    instr_idx    = 32'(salu_offset[5:4]);
     unique case (offset)
       SREG_TABLE_CTRL: begin
         banked_rdata[0]   = shadow.enable;
@@ -94,10 +113,79 @@ module pzl_stage_cfg
         shadow_nxt.row_mask1          = i_ring.data[EXACT_ROW_W-1:0];
         shadow_nxt.row_base1          = i_ring.data[16+:EXACT_ROW_W];
       end
+      SREG_TERN_KEY: begin
+        banked_rdata[TERN_KEY_LEN_W-1:0] = shadow.tern_len;
+        shadow_nxt.tern_len              = i_ring.data[TERN_KEY_LEN_W-1:0];
+      end
+      SREG_GW_CTRL: begin
+        banked_rdata[0]         = shadow.gw.enable;
+        banked_rdata[7:4]       = shadow.gw.skip_next;
+        shadow_nxt.gw.enable    = i_ring.data[0];
+        shadow_nxt.gw.skip_next = i_ring.data[7:4];
+      end
+      SREG_GW_TABLE: begin
+        banked_rdata             = shadow.gw.table_bits;
+        shadow_nxt.gw.table_bits = i_ring.data;
+      end
       default: begin
         if (offset >= SREG_EXACT_KEY_SEL && offset < KEY_SEL_END) begin
           banked_rdata[PHV_BYTE_IDX_W-1:0] = shadow.key_sel[sel_idx];
           shadow_nxt.key_sel[sel_idx]      = i_ring.data[PHV_BYTE_IDX_W-1:0];
+        end else if (offset >= SREG_TERN_KEY_SEL && offset < TERN_SEL_END) begin
+          for (int j = 0; j < TERN_KEY_BYTES; j++) begin
+            if (tern_idx == j) begin
+              banked_rdata[PHV_BYTE_IDX_W-1:0] = shadow.tern_sel[j];
+              shadow_nxt.tern_sel[j]           = i_ring.data[PHV_BYTE_IDX_W-1:0];
+            end
+          end
+        end else if (offset >= SREG_GW_CMP && offset < GW_CMP_END) begin
+          unique case (offset[3:2])
+            2'd0: begin
+              banked_rdata[7:0]                 = shadow.gw.cmp[cmp_idx].a_sel;
+              banked_rdata[15:8]                = shadow.gw.cmp[cmp_idx].b_sel;
+              banked_rdata[18:16]               = shadow.gw.cmp[cmp_idx].op;
+              banked_rdata[19]                  = shadow.gw.cmp[cmp_idx].b_cont;
+              shadow_nxt.gw.cmp[cmp_idx].a_sel  = i_ring.data[7:0];
+              shadow_nxt.gw.cmp[cmp_idx].b_sel  = i_ring.data[15:8];
+              shadow_nxt.gw.cmp[cmp_idx].op     = gw_op_e'(i_ring.data[18:16]);
+              shadow_nxt.gw.cmp[cmp_idx].b_cont = i_ring.data[19];
+            end
+            2'd1: begin
+              banked_rdata                    = shadow.gw.cmp[cmp_idx].mask;
+              shadow_nxt.gw.cmp[cmp_idx].mask = i_ring.data;
+            end
+            2'd2: begin
+              banked_rdata                        = shadow.gw.cmp[cmp_idx].constant;
+              shadow_nxt.gw.cmp[cmp_idx].constant = i_ring.data;
+            end
+            default: banked_known = 1'b0;
+          endcase
+        end else if (offset >= SREG_ACTION_MAP && offset < ACTION_MAP_END) begin
+          for (int i = 0; i < MAP_PER_WORD; i++) begin
+            banked_rdata[8*i+:8] = shadow.action_map[MAP_PER_WORD*map_idx+i];
+            shadow_nxt.action_map[MAP_PER_WORD*map_idx+i] = i_ring.data[8*i+:8];
+          end
+        end else if (offset >= SREG_SALU && offset < SALU_END) begin
+          unique case (salu_offset[3:2])
+            2'd0: begin
+              banked_rdata = shadow.salu[salu_idx][instr_idx].ctrl;
+              shadow_nxt.salu[salu_idx][instr_idx].ctrl = i_ring.data;
+            end
+            2'd1: begin
+              banked_rdata = shadow.salu[salu_idx][instr_idx].const0;
+              shadow_nxt.salu[salu_idx][instr_idx].const0 = i_ring.data;
+            end
+            2'd2: begin
+              banked_rdata = shadow.salu[salu_idx][instr_idx].const1;
+              shadow_nxt.salu[salu_idx][instr_idx].const1 = i_ring.data;
+            end
+            default: begin
+              banked_rdata[7:0] = shadow.salu[salu_idx][instr_idx].operand;
+              banked_rdata[15:8] = shadow.salu[salu_idx][instr_idx].out_cont;
+              shadow_nxt.salu[salu_idx][instr_idx].operand = i_ring.data[7:0];
+              shadow_nxt.salu[salu_idx][instr_idx].out_cont = i_ring.data[15:8];
+            end
+          endcase
         end else begin
           banked_known = 1'b0;
         end

@@ -9,7 +9,9 @@ module pzl_vliw
     input  vliw_slot_t [NUM_CONT-1:0] i_instr,
     input  logic       [    AD_W-1:0] i_ad,
     input  logic       [NUM_PRED-1:0] i_pred,
-    output phv_t                      o_phv
+    output phv_t                      o_phv,
+    output logic       [NUM_CONT-1:0] o_write_data,
+    output logic       [NUM_CONT-1:0] o_write_valid
 );
 
   localparam int unsigned B_WIDTH = 8;
@@ -29,17 +31,19 @@ module pzl_vliw
         .WIDTH  (B_WIDTH),
         .NUM_SRC(NUM_B)
     ) u_slot (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_run      (i_run),
-        .i_src      (i_phv.data.b),
-        .i_own      (i_phv.data.b[slot]),
-        .i_own_valid(i_phv.valid[B_BASE+slot]),
-        .i_instr    (i_instr[B_BASE+slot]),
-        .i_ad       (i_ad),
-        .i_pred     (i_pred),
-        .o_data     (b_data[slot]),
-        .o_valid    (b_valid[slot])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (i_run),
+        .i_src        (i_phv.data.b),
+        .i_own        (i_phv.data.b[slot]),
+        .i_own_valid  (i_phv.valid[B_BASE+slot]),
+        .i_instr      (i_instr[B_BASE+slot]),
+        .i_ad         (i_ad),
+        .i_pred       (i_pred),
+        .o_data       (b_data[slot]),
+        .o_valid      (b_valid[slot]),
+        .o_write_data (o_write_data[B_BASE+slot]),
+        .o_write_valid(o_write_valid[B_BASE+slot])
     );
   end
 
@@ -49,17 +53,19 @@ module pzl_vliw
         .WIDTH  (H_WIDTH),
         .NUM_SRC(NUM_H)
     ) u_slot (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_run      (i_run),
-        .i_src      (i_phv.data.h),
-        .i_own      (i_phv.data.h[slot]),
-        .i_own_valid(i_phv.valid[H_BASE+slot]),
-        .i_instr    (i_instr[H_BASE+slot]),
-        .i_ad       (i_ad),
-        .i_pred     (i_pred),
-        .o_data     (h_data[slot]),
-        .o_valid    (h_valid[slot])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (i_run),
+        .i_src        (i_phv.data.h),
+        .i_own        (i_phv.data.h[slot]),
+        .i_own_valid  (i_phv.valid[H_BASE+slot]),
+        .i_instr      (i_instr[H_BASE+slot]),
+        .i_ad         (i_ad),
+        .i_pred       (i_pred),
+        .o_data       (h_data[slot]),
+        .o_valid      (h_valid[slot]),
+        .o_write_data (o_write_data[H_BASE+slot]),
+        .o_write_valid(o_write_valid[H_BASE+slot])
     );
   end
 
@@ -69,17 +75,19 @@ module pzl_vliw
         .WIDTH  (W_WIDTH),
         .NUM_SRC(NUM_W)
     ) u_slot (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_run      (i_run),
-        .i_src      (i_phv.data.w),
-        .i_own      (i_phv.data.w[slot]),
-        .i_own_valid(i_phv.valid[W_BASE+slot]),
-        .i_instr    (i_instr[W_BASE+slot]),
-        .i_ad       (i_ad),
-        .i_pred     (i_pred),
-        .o_data     (w_data[slot]),
-        .o_valid    (w_valid[slot])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (i_run),
+        .i_src        (i_phv.data.w),
+        .i_own        (i_phv.data.w[slot]),
+        .i_own_valid  (i_phv.valid[W_BASE+slot]),
+        .i_instr      (i_instr[W_BASE+slot]),
+        .i_ad         (i_ad),
+        .i_pred       (i_pred),
+        .o_data       (w_data[slot]),
+        .o_valid      (w_valid[slot]),
+        .o_write_data (o_write_data[W_BASE+slot]),
+        .o_write_valid(o_write_valid[W_BASE+slot])
     );
   end
 
@@ -107,6 +115,14 @@ module pzl_vliw
   ) |-> o_phv === $past(
       i_phv, 2
   ));
+
+  a_idle_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) history_r == 2'd2 && !$past(
+      i_run, 2
+  ) |-> o_write_valid == '0);
+
+  a_data_write_marks_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_write_data & ~o_write_valid) == '0);
 `endif
 
 endmodule

@@ -14,7 +14,9 @@ module pzl_vliw_slot
     input  logic       [    AD_W-1:0]            i_ad,
     input  logic       [NUM_PRED-1:0]            i_pred,
     output logic       [   WIDTH-1:0]            o_data,
-    output logic                                 o_valid
+    output logic                                 o_valid,
+    output logic                                 o_write_data,
+    output logic                                 o_write_valid
 );
 
   localparam int unsigned SHIFT_W = $clog2(WIDTH);
@@ -140,8 +142,24 @@ module pzl_vliw_slot
     valid_r <= valid_nxt;
   end
 
-  assign o_data  = data_r;
-  assign o_valid = valid_r;
+  // which parts of the container the slot replaced
+  logic write_data_r;
+  logic write_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_data_r  <= 1'b0;
+      write_valid_r <= 1'b0;
+    end else begin
+      write_data_r  <= !(op_r inside {VOP_NOP, VOP_INVALID});
+      write_valid_r <= op_r != VOP_NOP;
+    end
+  end
+
+  assign o_data        = data_r;
+  assign o_valid       = valid_r;
+  assign o_write_data  = write_data_r;
+  assign o_write_valid = write_valid_r;
 
 `ifndef SYNTHESIS
   a_idle_no_op :

@@ -2,6 +2,7 @@ rtl/pkg/pzl_phv_pkg.sv
 rtl/pkg/pzl_pkg.sv
 rtl/pkg/pzl_cfg_pkg.sv
 rtl/mem/pzl_ram_1rw.sv
+rtl/mem/pzl_ram_1r1w.sv
 rtl/stage/pzl_stage_cfg.sv
 rtl/stage/pzl_key_xbar.sv
 rtl/stage/pzl_hash.sv
@@ -11,4 +12,16 @@ rtl/stage/pzl_action_fetch.sv
 rtl/stage/pzl_vliw_alu.sv
 rtl/stage/pzl_vliw_slot.sv
 rtl/stage/pzl_vliw.sv
+rtl/stage/pzl_tcam_bank.sv
+rtl/stage/pzl_tcam_encoder.sv
+rtl/stage/pzl_cont_read.sv
+rtl/stage/pzl_ternary.sv
+rtl/stage/pzl_gateway.sv
+rtl/stage/pzl_salu_cell.sv
+rtl/stage/pzl_salu.sv
+rtl/stage/pzl_counter.sv
+rtl/stage/pzl_meter_refill.sv
+rtl/stage/pzl_meter_bucket.sv
+rtl/stage/pzl_meter.sv
+rtl/stage/pzl_stage_out.sv
 rtl/stage/pzl_stage.sv

@@ -1,15 +1,2 @@
-rtl/pkg/pzl_phv_pkg.sv
-rtl/pkg/pzl_pkg.sv
-rtl/pkg/pzl_cfg_pkg.sv
-rtl/mem/pzl_ram_1rw.sv
-rtl/stage/pzl_stage_cfg.sv
-rtl/stage/pzl_key_xbar.sv
-rtl/stage/pzl_hash.sv
-rtl/stage/pzl_clear_defer.sv
-rtl/stage/pzl_exact.sv
-rtl/stage/pzl_action_fetch.sv
-rtl/stage/pzl_vliw_alu.sv
-rtl/stage/pzl_vliw_slot.sv
-rtl/stage/pzl_vliw.sv
-rtl/stage/pzl_stage.sv
+-f rtl/stage/stage.f
 dv/unit/exact/tb.sv
