@@ -3,6 +3,7 @@ package pzl_model_pkg;
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
   import pzl_cfg_pkg::*;
+  import pzl_model_stage_pkg::*;
 
   typedef struct {
     bit [HDR_BITS-1:0]  data;
@@ -28,18 +29,32 @@ package pzl_model_pkg;
     bit [NUM_CONT-1:0] valid;
   } model_phv_t;
 
+  // phv is the parser output, then the output PHV of the last stage done
   typedef struct {
     model_phv_t          phv;
     bit [3:0]            next_table;
     bit [NUM_STAGES-1:0] bank;
+    model_phv_t          match_phv[NUM_STAGES];
+    model_phv_t          action_phv[NUM_STAGES];
+    model_phv_t          out_phv[NUM_STAGES];
   } pkt_ctx_t;
 
   typedef struct {
+    bit                   ran;
+    bit                   skipped;
     bit                   hit;
+    bit                   exact_hit;
+    bit                   tern_hit;
+    int                   tern_index;
     bit [ACTION_ID_W-1:0] action;
     bit [AD_ADDR_W-1:0]   ad_addr;
     bit [RES_IDX_W-1:0]   res_idx;
     bit [NUM_PRED-1:0]    pred;
+    bit [3:0]             next_table;
+    bit [NUM_SALU-1:0]    salu_out;
+    bit [63:0]            salu_value[NUM_SALU];
+    bit                   metered;
+    bit [1:0]             color;
   } match_res_t;
 
   typedef enum int {
@@ -50,12 +65,18 @@ package pzl_model_pkg;
     REG_W1C
   } reg_access_e;
 
-  localparam int unsigned STAGE_REG_WORDS = 32;
+  localparam int unsigned STAGE_REG_WORDS = SREG_BANKED_END / 4;
   localparam int unsigned INSTR_CHUNKS = VLIW_CHUNKS;
   localparam int unsigned EXACT_TABLE_ADDRS = EXACT_WAYS * EXACT_ROWS;
   localparam int unsigned STASH_ADDRS = 2 * STASH_ENTRIES;
   localparam int unsigned INSTR_ADDRS = NUM_ACTIONS * 16;
   localparam int unsigned DIGEST_FIELD_SPAN = 12'h040;
+  localparam int unsigned GW_CMP_SPAN = 12'h010;
+  localparam int unsigned SALU_SPAN = 12'h040;
+  localparam int unsigned SALU_INSTR_SPAN = 12'h010;
+
+  // tables with per-row state, indexed from TBL_SALU0
+  localparam int unsigned STATE_TABLES = 4;
 
   // container access
 
@@ -219,6 +240,14 @@ package pzl_model_pkg;
     bit [EXACT_ENTRY_W-1:0] stash_reg[NUM_STAGES][2][STASH_ENTRIES];
     bit [AD_W-1:0] ad_ram[NUM_STAGES][AD_ROWS];
     bit [VLIW_SLOT_W-1:0] instr_ram[NUM_STAGES][NUM_ACTIONS][NUM_CONT];
+    bit [TERN_W-1:0] tern_value[NUM_STAGES][TERN_ENTRIES];
+    bit [TERN_W-1:0] tern_mask[NUM_STAGES][TERN_ENTRIES];
+    bit [31:0] tern_fields[NUM_STAGES][TERN_ENTRIES];
+    bit [4:0] tern_next[NUM_STAGES][TERN_ENTRIES];
+    bit [SALU_ROW_W-1:0] salu_ram[NUM_STAGES][NUM_SALU][SALU_ROWS];
+    bit [COUNTER_ROW_W-1:0] counter_ram[NUM_STAGES][COUNTER_ROWS];
+    bit [METER_ROW_W-1:0] meter_ram[NUM_STAGES][METER_ROWS];
+    bit touched[NUM_STAGES][STATE_TABLES][int unsigned];
 
     // deparser and digest
     bit [31:0] emit_reg[EMIT_ENTRIES];
@@ -238,6 +267,7 @@ package pzl_model_pkg;
     int unsigned digests;
     model_phv_t last_phv;
     match_res_t last_result[NUM_STAGES];
+    pkt_ctx_t last_ctx;
 
     function new();
       reset();
@@ -261,6 +291,18 @@ package pzl_model_pkg;
       foreach (stash_reg[k, b, e]) stash_reg[k][b][e] = 0;
       foreach (ad_ram[k, r]) ad_ram[k][r] = 0;
       foreach (instr_ram[k, a, s]) instr_ram[k][a][s] = 0;
+      foreach (tern_value[k, e]) begin
+        tern_value[k][e]  = 0;
+        tern_mask[k][e]   = 0;
+        tern_fields[k][e] = 0;
+        tern_next[k][e]   = 0;
+      end
+      foreach (salu_ram[k, s, r]) salu_ram[k][s][r] = 0;
+      foreach (counter_ram[k, r]) counter_ram[k][r] = 0;
+      foreach (meter_ram[k, r]) meter_ram[k][r] = 0;
+      for (int k = 0; k < NUM_STAGES; k++) begin
+        for (int t = 0; t < STATE_TABLES; t++) touched[k][t].delete();
+      end
       foreach (emit_reg[i]) emit_reg[i] = 0;
       foreach (digest_field[t, i]) digest_field[t][i] = 0;
       digest_rate = 24'd65536;
@@ -273,6 +315,8 @@ package pzl_model_pkg;
       unclaimed_slots = 0;
       digests = 0;
       last_phv = '{default: '0};
+      foreach (last_result[k]) last_result[k] = '{default: '0};
+      last_ctx = '{default: '0};
     endfunction
 
     // register decode
@@ -380,6 +424,18 @@ package pzl_model_pkg;
     function bit [31:0] stage_reg_mask(bit [11:0] offset);
       if (offset >= SREG_EXACT_KEY_SEL && offset < SREG_EXACT_KEY_SEL + 4 * EXACT_KEY_BYTES)
         return 32'h0000_01FF;
+      if (offset >= SREG_TERN_KEY_SEL && offset < SREG_TERN_KEY_SEL + 4 * TERN_KEY_BYTES)
+        return 32'h0000_01FF;
+      if (offset >= SREG_GW_CMP && offset < SREG_GW_CMP + GW_CMP_SPAN * GW_CMPS) begin
+        case (offset % GW_CMP_SPAN)
+          0: return 32'h000F_FFFF;
+          4, 8: return 32'hFFFF_FFFF;
+          default: return 32'h0;
+        endcase
+      end
+      if (offset >= SREG_ACTION_MAP && offset < SREG_ACTION_MAP + NUM_ACTIONS) return 32'hFFFF_FFFF;
+      if (offset >= SREG_SALU && offset < SREG_SALU + SALU_SPAN * NUM_SALU)
+        return ((offset % SALU_INSTR_SPAN) == 12) ? 32'h0000_FFFF : 32'hFFFF_FFFF;
       case (offset)
         SREG_TABLE_CTRL: return 32'h0000_0007;
         SREG_EXACT_KEY: return 32'h0000_001F;
@@ -388,6 +444,9 @@ package pzl_model_pkg;
         SREG_MISS_RESOURCE: return 32'h0000_3FFF;
         SREG_HASH_SEED0, SREG_HASH_SEED1: return 32'hFFFF_FFFF;
         SREG_WAY0_ROWS, SREG_WAY1_ROWS: return 32'h07FF_07FF;
+        SREG_TERN_KEY: return 32'h0000_003F;
+        SREG_GW_CTRL: return 32'h0000_00F1;
+        SREG_GW_TABLE: return 32'hFFFF_FFFF;
         default: return 32'h0;
       endcase
     endfunction
@@ -499,6 +558,7 @@ package pzl_model_pkg;
     function stage_cfg_t stage_cfg(int unsigned stage, bit bank);
       stage_cfg_t cfg;
       bit [31:0] word;
+      cfg = '0;
       word = stage_reg[stage][bank][SREG_TABLE_CTRL/4];
       cfg.enable = word[0];
       cfg.kind = match_kind_e'(word[2:1]);
@@ -520,6 +580,48 @@ package pzl_model_pkg;
       cfg.row_base1 = word[26:16];
       for (int j = 0; j < EXACT_KEY_BYTES; j++) begin
         cfg.key_sel[j] = stage_reg[stage][bank][SREG_EXACT_KEY_SEL/4+j][8:0];
+      end
+      cfg.tern_len = stage_reg[stage][bank][SREG_TERN_KEY/4][5:0];
+      for (int j = 0; j < TERN_KEY_BYTES; j++) begin
+        cfg.tern_sel[j] = stage_reg[stage][bank][SREG_TERN_KEY_SEL/4+j][8:0];
+      end
+
+      // gateway
+      word = stage_reg[stage][bank][SREG_GW_CTRL/4];
+      cfg.gw.enable = word[0];
+      cfg.gw.skip_next = word[7:4];
+      cfg.gw.table_bits = stage_reg[stage][bank][SREG_GW_TABLE/4];
+      for (int c = 0; c < GW_CMPS; c++) begin
+        word = stage_reg[stage][bank][(SREG_GW_CMP+GW_CMP_SPAN*c)/4];
+        cfg.gw.cmp[c].a_sel = word[7:0];
+        cfg.gw.cmp[c].b_sel = word[15:8];
+        cfg.gw.cmp[c].op = gw_op_e'(word[18:16]);
+        cfg.gw.cmp[c].b_cont = word[19];
+        cfg.gw.cmp[c].mask = stage_reg[stage][bank][(SREG_GW_CMP+GW_CMP_SPAN*c)/4+1];
+        cfg.gw.cmp[c].constant = stage_reg[stage][bank][(SREG_GW_CMP+GW_CMP_SPAN*c)/4+2];
+      end
+
+      // action map and stateful instructions
+      for (int a = 0; a < NUM_ACTIONS; a++) begin
+        word = stage_reg[stage][bank][SREG_ACTION_MAP/4+a/4] >> (8 * (a % 4));
+        cfg.action_map[a].salu0_instr = word[1:0];
+        cfg.action_map[a].salu0_en = word[2];
+        cfg.action_map[a].salu1_instr = word[4:3];
+        cfg.action_map[a].salu1_en = word[5];
+        cfg.action_map[a].counter = word[6];
+        cfg.action_map[a].meter = word[7];
+      end
+      for (int u = 0; u < NUM_SALU; u++) begin
+        for (int i = 0; i < SALU_INSTRS; i++) begin
+          int unsigned base;
+          base = (SREG_SALU + SALU_SPAN * u + SALU_INSTR_SPAN * i) / 4;
+          cfg.salu[u][i] = salu_decode(
+              stage_reg[stage][bank][base],
+              stage_reg[stage][bank][base+1],
+              stage_reg[stage][bank][base+2],
+              stage_reg[stage][bank][base+3]
+          );
+        end
       end
       return cfg;
     endfunction
@@ -606,8 +708,99 @@ package pzl_model_pkg;
             end
           end
         end
+        TBL_TCAM: begin
+          if (addr < TERN_ENTRIES) begin
+            claimed = 1;
+            rdata[TERN_W-1:0] = tern_value[stage][addr];
+            rdata[TERN_W+:TERN_W] = tern_mask[stage][addr];
+            rdata[TERN_FIELDS_LSB+:32] = tern_fields[stage][addr];
+            rdata[TERN_NEXT_LSB+:5] = tern_next[stage][addr];
+            if (write) begin
+              tern_value[stage][addr]  = data[TERN_W-1:0];
+              tern_mask[stage][addr]   = data[TERN_W+:TERN_W];
+              tern_fields[stage][addr] = data[TERN_FIELDS_LSB+:32];
+              tern_next[stage][addr]   = data[TERN_NEXT_LSB+:5];
+            end
+            if (clear) tern_clear(stage, addr);
+          end
+        end
+        TBL_TCAM_PAIR: begin
+          if (addr < TERN_PAIRS) begin
+            claimed = 1;
+            rdata[TERN_W-1:0] = tern_value[stage][2*addr];
+            rdata[TERN_W+:TERN_W] = tern_mask[stage][2*addr];
+            rdata[2*TERN_W+:TERN_W] = tern_value[stage][2*addr+1];
+            rdata[3*TERN_W+:TERN_W] = tern_mask[stage][2*addr+1];
+            rdata[TERN_PAIR_FIELDS_LSB+:32] = tern_fields[stage][2*addr];
+            rdata[TERN_PAIR_FIELDS_LSB+31] = tern_fields_valid(tern_fields[stage][2*addr]) &&
+                tern_fields_valid(tern_fields[stage][2*addr+1]);
+            rdata[TERN_PAIR_NEXT_LSB+:5] = tern_next[stage][2*addr];
+            if (write) begin
+              for (int half = 0; half < 2; half++) begin
+                tern_value[stage][2*addr+half]  = data[2*TERN_W*half+:TERN_W];
+                tern_mask[stage][2*addr+half]   = data[2*TERN_W*half+TERN_W+:TERN_W];
+                tern_fields[stage][2*addr+half] = data[TERN_PAIR_FIELDS_LSB+:32];
+                tern_next[stage][2*addr+half]   = data[TERN_PAIR_NEXT_LSB+:5];
+              end
+            end
+            if (clear) begin
+              tern_clear(stage, 2 * addr);
+              tern_clear(stage, 2 * addr + 1);
+            end
+          end
+        end
+        TBL_SALU0, TBL_SALU1: begin
+          if (addr < SALU_ROWS) begin
+            claimed = 1;
+            rdata[SALU_ROW_W-1:0] = salu_ram[stage][ctrl.tbl-TBL_SALU0][addr];
+            if (write) salu_store(stage, ctrl.tbl - TBL_SALU0, addr, data[SALU_ROW_W-1:0]);
+            if (clear) salu_store(stage, ctrl.tbl - TBL_SALU0, addr, '0);
+          end
+        end
+        TBL_COUNTER: begin
+          if (addr < COUNTER_ROWS) begin
+            claimed = 1;
+            rdata[COUNTER_ROW_W-1:0] = counter_ram[stage][addr];
+            if (write) counter_store(stage, addr, data[COUNTER_ROW_W-1:0]);
+            if (clear) counter_store(stage, addr, '0);
+          end
+        end
+        TBL_METER: begin
+          if (addr < METER_ROWS) begin
+            claimed = 1;
+            rdata[METER_ROW_W-1:0] = meter_ram[stage][addr];
+            if (write) meter_store(stage, addr, data[METER_ROW_W-1:0]);
+            if (clear) meter_store(stage, addr, '0);
+          end
+        end
         default: ;
       endcase
+    endfunction
+
+    function void tern_clear(int unsigned stage, int unsigned entry);
+      tern_value[stage][entry]  = '0;
+      tern_mask[stage][entry]   = '0;
+      tern_fields[stage][entry] = '0;
+      tern_next[stage][entry]   = '0;
+    endfunction
+
+    // stateful rows, remembered when a packet or a control slot changes them
+
+    function void salu_store(int unsigned stage, int unsigned salu, int unsigned row,
+                             bit [SALU_ROW_W-1:0] value);
+      if (salu_ram[stage][salu][row] != value) touched[stage][salu][row] = 1;
+      salu_ram[stage][salu][row] = value;
+    endfunction
+
+    function void counter_store(int unsigned stage, int unsigned row,
+                                bit [COUNTER_ROW_W-1:0] value);
+      if (counter_ram[stage][row] != value) touched[stage][TBL_COUNTER-TBL_SALU0][row] = 1;
+      counter_ram[stage][row] = value;
+    endfunction
+
+    function void meter_store(int unsigned stage, int unsigned row, bit [METER_ROW_W-1:0] value);
+      if (meter_ram[stage][row] != value) touched[stage][TBL_METER-TBL_SALU0][row] = 1;
+      meter_ram[stage][row] = value;
     endfunction
 
     // initialization slot: row r of every stage ram that has it
@@ -621,6 +814,17 @@ package pzl_model_pkg;
           for (int i = 0; i < VLIW_CHUNK_SLOTS; i++)
           instr_ram[k][row/16][VLIW_CHUNK_SLOTS*(row%16)+i] = '0;
         end
+
+        // the ternary value and mask are not a RAM, so only the action fields are zeroed
+        if (row < TERN_ENTRIES) begin
+          tern_fields[k][row] = '0;
+          tern_next[k][row]   = '0;
+        end
+        if (row < SALU_ROWS) begin
+          for (int s = 0; s < NUM_SALU; s++) salu_ram[k][s][row] = '0;
+        end
+        if (row < COUNTER_ROWS) counter_ram[k][row] = '0;
+        if (row < METER_ROWS) meter_ram[k][row] = '0;
       end
     endfunction
 
@@ -633,6 +837,7 @@ package pzl_model_pkg;
       parse(h, ctx);
       for (int k = 0; k < NUM_STAGES; k++) stage_run(k, ctx);
       last_phv = ctx.phv;
+      last_ctx = ctx;
       deparse(ctx, exp);
       digest(ctx, dig);
     endfunction
@@ -751,19 +956,88 @@ package pzl_model_pkg;
 
     // stages
 
-    function void stage_run(int unsigned stage, inout pkt_ctx_t ctx);
+    // the three PHVs of a stage follow the table of dependency settings whether or not it runs
+    function void stage_run(int unsigned stage, ref pkt_ctx_t ctx);
       bit bank;
       stage_cfg_t cfg;
       match_res_t result;
+      model_phv_t match_phv;
+      model_phv_t action_phv;
+      model_phv_t out_phv;
+      bit [1:0] outcome;
+
+      if (stage == 0) begin
+        match_phv = ctx.phv;
+        action_phv = ctx.phv;
+        out_phv = ctx.phv;
+      end else begin
+        case (dependency[stage])
+          DEP_ACTION: begin
+            match_phv = ctx.match_phv[stage-1];
+            action_phv = ctx.out_phv[stage-1];
+            out_phv = action_phv;
+          end
+          DEP_NONE: begin
+            match_phv = ctx.match_phv[stage-1];
+            action_phv = ctx.action_phv[stage-1];
+            out_phv = ctx.out_phv[stage-1];
+          end
+          default: begin
+            match_phv = ctx.out_phv[stage-1];
+            action_phv = match_phv;
+            out_phv = match_phv;
+          end
+        endcase
+      end
+
       bank = active[stage];
       ctx.bank[stage] = bank;
       cfg = stage_cfg(stage, bank);
-      last_result[stage] = '{default: '0};
-      if (!cfg.enable || ctx.next_table != stage) return;
-      result = stage_match(stage, bank, cfg, ctx);
+      result = '{default: '0};
+      result.tern_index = -1;
+      if (cfg.enable && ctx.next_table == stage) begin
+        outcome = cfg.gw.enable ? gateway(cfg, match_phv) : GW_RUN_0;
+        if (outcome[1]) begin
+          result.skipped = 1;
+          ctx.next_table = cfg.gw.skip_next;
+        end else begin
+          result = stage_match(stage, bank, cfg, match_phv);
+          result.ran = 1;
+          result.pred[PRED_GATEWAY] = outcome[0];
+          ctx.next_table = result.next_table;
+          stage_state(stage, cfg, match_phv, result);
+          stage_action(stage, result, action_phv, out_phv);
+          stage_outputs(cfg, result, out_phv);
+        end
+      end
       last_result[stage] = result;
-      ctx.next_table = result.hit ? cfg.hit_next : cfg.miss_next;
-      stage_action(stage, result, ctx);
+      ctx.match_phv[stage] = match_phv;
+      ctx.action_phv[stage] = action_phv;
+      ctx.out_phv[stage] = out_phv;
+      ctx.phv = out_phv;
+    endfunction
+
+    // outcome of the truth-table row that the four comparisons select
+    function bit [1:0] gateway(stage_cfg_t cfg, model_phv_t phv);
+      int unsigned row;
+      bit [31:0] b;
+      bit result;
+      row = 0;
+      for (int c = 0; c < GW_CMPS; c++) begin
+        b = cfg.gw.cmp[c].b_cont ? cont_get(phv, cfg.gw.cmp[c].b_sel) : cfg.gw.cmp[c].constant;
+        result = gw_compare(
+            cfg.gw.cmp[c].op,
+            cont_get(
+                phv, cfg.gw.cmp[c].a_sel
+            ),
+            b,
+            cfg.gw.cmp[c].mask,
+            cont_valid(
+                phv, cfg.gw.cmp[c].a_sel)
+        );
+        if (result) row += 1 << c;
+      end
+      return cfg.gw.table_bits[row];
     endfunction
 
     function bit [EXACT_KEY_W-1:0] exact_key(stage_cfg_t cfg, model_phv_t phv);
@@ -796,44 +1070,166 @@ package pzl_model_pkg;
       return 0;
     endfunction
 
-    // ternary match is not built, so it always misses
-    function bit ternary_lookup(int unsigned stage, bit bank, model_phv_t phv,
-                                output match_res_t result);
-      result = '{default: '0};
-      return 0;
+    function bit [TERN_KEY_W-1:0] ternary_key(stage_cfg_t cfg, model_phv_t phv);
+      bit [TERN_KEY_W-1:0] key;
+      int unsigned length;
+      key = '0;
+      length = (cfg.tern_len > TERN_KEY_BYTES) ? TERN_KEY_BYTES : cfg.tern_len;
+      for (int j = 0; j < length; j++) key[8*j+:8] = phv.data[8*cfg.tern_sel[j]+:8];
+      return key;
     endfunction
 
-    function match_res_t stage_match(int unsigned stage, bit bank, stage_cfg_t cfg, pkt_ctx_t ctx);
+    // winning entry, entry 2p for chained pair p, or -1
+    function int ternary_lookup(int unsigned stage, stage_cfg_t cfg, model_phv_t phv);
+      bit [TERN_KEY_W-1:0] key;
+      bit low;
+      bit high;
+      key = ternary_key(cfg, phv);
+      if (cfg.tern_len <= TERN_HALF_BYTES) begin
+        for (int e = 0; e < TERN_ENTRIES; e++) begin
+          if (tern_half_match(
+                  tern_fields_valid(
+                      tern_fields[stage][e]
+                  ),
+                  tern_value[stage][e],
+                  tern_mask[stage][e],
+                  key[TERN_W-1:0]
+              ))
+            return e;
+        end
+        return -1;
+      end
+      for (int p = 0; p < TERN_PAIRS; p++) begin
+        low = tern_half_match(
+            tern_fields_valid(
+                tern_fields[stage][2*p]
+            ),
+            tern_value[stage][2*p],
+            tern_mask[stage][2*p],
+            key[TERN_W-1:0]
+        );
+        high = tern_half_match(
+            tern_fields_valid(
+                tern_fields[stage][2*p+1]
+            ),
+            tern_value[stage][2*p+1],
+            tern_mask[stage][2*p+1],
+            key[TERN_W+:TERN_W]
+        );
+        if (low && high) return 2 * p;
+      end
+      return -1;
+    endfunction
+
+    function match_res_t stage_match(int unsigned stage, bit bank, stage_cfg_t cfg,
+                                     model_phv_t phv);
       match_res_t result;
       exact_entry_t entry;
-      bit hit;
-      hit = 0;
+      bit [31:0] fields;
+      bit [4:0] next;
       result = '{default: '0};
+      result.tern_index = -1;
       if (cfg.kind == MATCH_EXACT || cfg.kind == MATCH_EXACT_TERNARY) begin
-        hit = exact_lookup(stage, bank, cfg, exact_key(cfg, ctx.phv), entry);
-        if (hit) begin
+        result.exact_hit = exact_lookup(stage, bank, cfg, exact_key(cfg, phv), entry);
+        if (result.exact_hit) begin
           result.action  = entry.action;
           result.ad_addr = entry.ad_addr;
           result.res_idx = entry.res_idx;
         end
       end
-      if (!hit && (cfg.kind == MATCH_TERNARY || cfg.kind == MATCH_EXACT_TERNARY)) begin
-        hit = ternary_lookup(stage, bank, ctx.phv, result);
+      if (!result.exact_hit && (cfg.kind == MATCH_TERNARY || cfg.kind == MATCH_EXACT_TERNARY)) begin
+        result.tern_index = ternary_lookup(stage, cfg, phv);
+        if (result.tern_index >= 0) begin
+          result.tern_hit = 1;
+          fields = tern_fields[stage][result.tern_index];
+          result.action = fields[4:0];
+          result.ad_addr = fields[16:5];
+          result.res_idx = fields[30:17];
+        end
       end
-      if (!hit) begin
-        result.action  = cfg.miss_action;
+      result.hit = result.exact_hit || result.tern_hit;
+      if (!result.hit) begin
+        result.action = cfg.miss_action;
         result.ad_addr = cfg.miss_ad_addr;
         result.res_idx = cfg.miss_res_idx;
+        result.next_table = cfg.miss_next;
+      end else begin
+        result.next_table = cfg.hit_next;
+        if (result.tern_hit) begin
+          next = tern_next[stage][result.tern_index];
+          if (next[4]) result.next_table = next[3:0];
+        end
       end
-      result.hit = hit;
       result.pred = '0;
-      result.pred[PRED_HIT] = hit;
+      result.pred[PRED_HIT] = result.hit;
       return result;
     endfunction
 
-    function void stage_action(int unsigned stage, match_res_t result, inout pkt_ctx_t ctx);
+    // SALUs, counter and meter of the selected action, operands from the match PHV
+    function void stage_state(int unsigned stage, stage_cfg_t cfg, model_phv_t phv,
+                              inout match_res_t result);
+      action_map_t map;
+      bit [NUM_SALU-1:0] enabled;
+      bit [1:0] instr_index[NUM_SALU];
+      salu_instr_t instr;
+      int unsigned row;
+      int unsigned offset;
+      bit [SALU_ROW_W-1:0] salu_new;
+      bit [METER_ROW_W-1:0] meter_new;
+      bit [31:0] length;
+      bit [31:0] time_lo;
+      bit [31:0] time_hi;
+      bit [31:0] color_in;
+      bit has_value;
+
+      map = cfg.action_map[result.action];
+      enabled = {map.salu1_en, map.salu0_en};
+      instr_index = '{map.salu0_instr, map.salu1_instr};
+      for (int s = 0; s < NUM_SALU; s++) begin
+        if (!enabled[s]) continue;
+        instr = cfg.salu[s][instr_index[s]];
+        salu_place(instr.ctrl.width, instr.ctrl.paired, result.res_idx, row, offset);
+        salu_execute(instr, cont_get(phv, instr.operand), salu_ram[stage][s][row], offset, salu_new,
+                     result.salu_value[s], has_value);
+        salu_store(stage, s, row, salu_new);
+        result.salu_out[s] = has_value;
+        result.pred[PRED_SALU0+s] = salu_pred(has_value, result.salu_value[s], instr.ctrl.width);
+      end
+
+      length = cont_get(phv, C_PKT_LEN);
+      if (map.counter) begin
+        row = result.res_idx % COUNTER_ROWS;
+        counter_store(stage, row, counter_update(counter_ram[stage][row], length[PKT_LEN_W-1:0]));
+      end
+      if (map.meter) begin
+        row = result.res_idx % METER_ROWS;
+        time_lo = cont_get(phv, C_MTIME_LO);
+        time_hi = cont_get(phv, C_MTIME_HI);
+        color_in = cont_get(phv, C_COLOR);
+        meter_execute(meter_ram[stage][row], {time_hi[15:0], time_lo}, length[PKT_LEN_W-1:0],
+                      color_in[1:0], meter_new, result.color);
+        meter_store(stage, row, meter_new);
+        result.metered = 1;
+      end
+    endfunction
+
+    // stateful outputs over the VLIW results: SALU 0, then SALU 1, then the meter color
+    function void stage_outputs(stage_cfg_t cfg, match_res_t result, inout model_phv_t phv);
+      action_map_t map;
+      bit [1:0] instr_index[NUM_SALU];
+      salu_instr_t instr;
+      map = cfg.action_map[result.action];
+      instr_index = '{map.salu0_instr, map.salu1_instr};
+      for (int s = 0; s < NUM_SALU; s++) begin
+        instr = cfg.salu[s][instr_index[s]];
+        if (result.salu_out[s]) cont_set(phv, instr.out_cont, result.salu_value[s][31:0]);
+      end
+      if (result.metered) cont_set(phv, C_COLOR, 32'(result.color));
+    endfunction
+
+    function void stage_action(int unsigned stage, match_res_t result, model_phv_t action_phv,
+                               inout model_phv_t out_phv);
       vliw_slot_t slot;
-      model_phv_t entry_phv;
       bit [AD_W-1:0] ad;
       int unsigned width;
       int unsigned group_base;
@@ -841,14 +1237,13 @@ package pzl_model_pkg;
       bit [31:0] a;
       bit [31:0] b;
       bit [31:0] dst;
-      entry_phv = ctx.phv;
       ad = ad_ram[stage][result.ad_addr];
       for (int c = 0; c < NUM_CONT; c++) begin
         slot = vliw_slot_t'(instr_ram[stage][result.action][c]);
         if (slot.op == VOP_NOP) continue;
         if (slot.pred_en && result.pred[slot.pred_idx] == slot.pred_inv) continue;
         if (slot.op == VOP_INVALID) begin
-          ctx.phv.valid[c] = 1'b0;
+          out_phv.valid[c] = 1'b0;
           continue;
         end
         width = cont_width(c);
@@ -862,15 +1257,15 @@ package pzl_model_pkg;
           group_base = W_BASE;
           group_size = NUM_W;
         end
-        a   = (slot.a_sel < group_size) ? cont_get(entry_phv, group_base + slot.a_sel) : 32'h0;
-        dst = cont_get(entry_phv, c);
+        a   = (slot.a_sel < group_size) ? cont_get(action_phv, group_base + slot.a_sel) : 32'h0;
+        dst = cont_get(action_phv, c);
         case (slot.b_src)
           BSRC_ACTION_DATA: b = action_field(ad, width, slot.b_field);
           BSRC_IMM: b = {{16{slot.imm[15]}}, slot.imm};
           BSRC_OWN: b = dst;
           default: b = 32'h0;
         endcase
-        cont_set(ctx.phv, c, vliw_alu(slot.op, width, a, b, dst, slot.imm));
+        cont_set(out_phv, c, vliw_alu(slot.op, width, a, b, dst, slot.imm));
       end
     endfunction
 
@@ -963,6 +1358,59 @@ package pzl_model_pkg;
 
     function bit active_bank(int unsigned stage);
       return active[stage];
+    endfunction
+
+    // entry in the staging layout of table 4
+    function bit [CTRL_DATA_BITS-1:0] tern_entry(int unsigned stage, int unsigned entry);
+      bit [CTRL_DATA_BITS-1:0] words;
+      words = '0;
+      words[TERN_W-1:0] = tern_value[stage][entry];
+      words[TERN_W+:TERN_W] = tern_mask[stage][entry];
+      words[TERN_FIELDS_LSB+:32] = tern_fields[stage][entry];
+      words[TERN_NEXT_LSB+:5] = tern_next[stage][entry];
+      return words;
+    endfunction
+
+    function bit [127:0] salu_row(int unsigned stage, int unsigned salu, int unsigned row);
+      return salu_ram[stage][salu][row];
+    endfunction
+
+    function bit [127:0] counter_row(int unsigned stage, int unsigned pair);
+      return counter_ram[stage][pair];
+    endfunction
+
+    function bit [255:0] meter_row(int unsigned stage, int unsigned meter);
+      return meter_ram[stage][meter];
+    endfunction
+
+    // rows of tables 6 to 9 whose content a packet or a control slot changed, ascending
+    function void touched_rows(int unsigned stage, int unsigned table_id, ref int unsigned rows[$]);
+      bit rowset[int unsigned];
+      rows.delete();
+      if (stage >= NUM_STAGES || table_id < TBL_SALU0 || table_id > TBL_METER) return;
+      rowset = touched[stage][table_id-TBL_SALU0];
+      foreach (rowset[r]) rows.push_back(r);
+    endfunction
+
+    function int unsigned program_latency();
+      int unsigned total;
+      total = LAT_INGRESS + (ctrl_deep ? LAT_PARSER_DEEP : LAT_PARSER_SHALLOW) + LAT_STAGE0 +
+          LAT_DEPARSER;
+      for (int k = 1; k < NUM_STAGES; k++) total += dependency_clocks(dependency[k]);
+      return total;
+    endfunction
+
+    // PHVs of each stage for the last packet
+    function model_phv_t last_match_phv(int unsigned stage);
+      return last_ctx.match_phv[stage];
+    endfunction
+
+    function model_phv_t last_action_phv(int unsigned stage);
+      return last_ctx.action_phv[stage];
+    endfunction
+
+    function model_phv_t last_out_phv(int unsigned stage);
+      return last_ctx.out_phv[stage];
     endfunction
 
   endclass

@@ -7,7 +7,7 @@ module tb_model;
   import pzl_programs_pkg::*;
   import pzl_hex_reader_pkg::*;
 
-  localparam int unsigned EXPECTED_CHECKS = 143;
+  localparam int unsigned EXPECTED_CHECKS = 313;
 
   int unsigned checks;
   int unsigned failures;
@@ -317,9 +317,9 @@ module tb_model;
     check(claimed, "instruction chunk 13 claimed");
     check_value(model.instr_slot(7, 31, 223), 40'hA5_A500_01A5, "last instruction slot");
     ctrl.tbl  = TBL_TCAM;
-    ctrl.addr = 0;
+    ctrl.addr = 256;
     model.ctrl_slot(ctrl, data, rdata, claimed);
-    check(!claimed, "ternary table unclaimed");
+    check(!claimed, "ternary entry 256 unclaimed");
     ctrl.tbl  = TBL_STASH;
     ctrl.addr = 7;
     model.ctrl_slot(ctrl, data, rdata, claimed);
@@ -332,7 +332,7 @@ module tb_model;
     check_value(model.reg_read(DIGEST_BASE + GREG_BURST), 16, "BURST reset value");
     check(!model.reg_okay(GLOBAL_BASE + REG_STATUS, 1), "write to read-only answers SLVERR");
     check(!model.reg_okay(stage_addr(12, SREG_TABLE_CTRL), 0), "stage 12 has no registers");
-    check(!model.reg_okay(stage_addr(0, 12'h024), 1), "hole in stage registers");
+    check(!model.reg_okay(stage_addr(0, 12'h028), 1), "hole in stage registers");
     check(!model.reg_okay(GLOBAL_BASE + REG_CTRL, 1, 4'h7), "partial strobe");
   endtask
 
@@ -632,6 +632,911 @@ module tb_model;
     check(model.exact_lookup(5, 1, cfg, 128'h4242, entry), "stash of bank 1 seen in bank 1");
   endtask
 
+  // helpers for the stage tests
+
+  function automatic void check_row(bit [255:0] got, bit [255:0] want, string what);
+    checks++;
+    if (got !== want) begin
+      failures++;
+      $error("check failed: %s, got %0h, want %0h", what, got, want);
+    end
+  endfunction
+
+  // a banked register written into both banks, so that later flips keep it
+  function automatic void stage_set(pzl_model model, int unsigned stage, bit [11:0] offset,
+                                    bit [31:0] value);
+    model.reg_write(stage_addr(stage, offset), value);
+    model.flip(NUM_STAGES'(1) << stage);
+    model.reg_write(stage_addr(stage, offset), value);
+  endfunction
+
+  function automatic bit [CTRL_DATA_BITS-1:0] table_op(
+      pzl_model model, ctrl_op_e op, int unsigned stage, table_e tbl, int unsigned addr,
+      bit [CTRL_DATA_BITS-1:0] data = '0);
+    ctrl_t ctrl;
+    bit [CTRL_DATA_BITS-1:0] rdata;
+    bit claimed;
+    ctrl = '0;
+    ctrl.op = op;
+    ctrl.stage = stage;
+    ctrl.tbl = tbl;
+    ctrl.addr = addr;
+    model.ctrl_slot(ctrl, data, rdata, claimed);
+    if (!claimed) begin
+      failures++;
+      $error("table %0d address %0d unclaimed", tbl, addr);
+    end
+    return rdata;
+  endfunction
+
+  function automatic bit table_claimed(pzl_model model, table_e tbl, int unsigned addr);
+    ctrl_t ctrl;
+    bit [CTRL_DATA_BITS-1:0] rdata;
+    bit claimed;
+    ctrl = '0;
+    ctrl.op = OP_READ;
+    ctrl.tbl = tbl;
+    ctrl.addr = addr;
+    model.ctrl_slot(ctrl, '0, rdata, claimed);
+    return claimed;
+  endfunction
+
+  // enabled keyless stage whose miss action runs every time
+  function automatic void keyless_stage(pzl_model model, int unsigned stage, bit [4:0] action,
+                                        bit [13:0] resource, bit [3:0] next);
+    stage_set(model, stage, SREG_TABLE_CTRL, 32'h7);
+    stage_set(model, stage, SREG_NEXT_TABLE, {24'h0, next, next});
+    stage_set(model, stage, SREG_MISS_ACTION, {27'h0, action});
+    stage_set(model, stage, SREG_MISS_RESOURCE, {18'h0, resource});
+  endfunction
+
+  function automatic void write_instr(pzl_model model, int unsigned stage, int unsigned action,
+                                      vliw_slot_t slots[NUM_CONT]);
+    prog_t prog;
+    instr_prog(prog, stage, action, slots);
+    void'(load_model(model, prog));
+  endfunction
+
+  function automatic void clear_slots(output vliw_slot_t slots[NUM_CONT]);
+    foreach (slots[c]) slots[c] = '0;
+  endfunction
+
+  // one transition extracting W0 to W3 from bytes 0 to 15 and the color container from byte 16
+  function automatic pzl_model word_model();
+    pzl_model model;
+    parser_entry_t entry;
+    model = new();
+    entry = parser_entry(8'h00, 0, 0, 8'h00, 17, 0, 1);
+    add_extract(entry, W_BASE + 0, 0);
+    add_extract(entry, W_BASE + 1, 4);
+    add_extract(entry, W_BASE + 2, 8);
+    add_extract(entry, W_BASE + 3, 12);
+    add_extract(entry, C_COLOR, 16);
+    write_parser_entry(model, 0, entry);
+    return model;
+  endfunction
+
+  function automatic hdr_in_t word_header(bit [31:0] w0, bit [31:0] w1 = 0, bit [31:0] w2 = 0,
+                                          bit [31:0] w3 = 0, bit [7:0] color = 0,
+                                          int unsigned pkt_len = 64, bit [47:0] stamp = 48'h100);
+    byte unsigned bytes[$];
+    bit [31:0] words[4];
+    hdr_in_t h;
+    words = '{w0, w1, w2, w3};
+    foreach (words[i]) for (int b = 3; b >= 0; b--) bytes.push_back(words[i][8*b+:8]);
+    bytes.push_back(color);
+    h = make_header(bytes, (pkt_len < 17) ? pkt_len : 17, 0, stamp);
+    h.pkt_len = pkt_len;
+    return h;
+  endfunction
+
+  function automatic void run(pzl_model model, hdr_in_t h);
+    tm_out_t out;
+    digest_rec_t dig;
+    model.packet(h, out, dig);
+  endfunction
+
+  function automatic bit [31:0] last_cont(pzl_model model, int unsigned cont);
+    return model.last_phv.valid[cont] ? cont_get(model.last_phv, cont) : 32'hDEAD_BEEF;
+  endfunction
+
+  // ternary entry in the staging words: value, mask, word 10 and word 11
+  function automatic bit [CTRL_DATA_BITS-1:0] tern_words(bit [159:0] value, bit [159:0] mask,
+                                                         bit [31:0] word10, bit [31:0] word11);
+    bit [CTRL_DATA_BITS-1:0] data;
+    data = '0;
+    data[159:0] = value;
+    data[319:160] = mask;
+    data[32*10+:32] = word10;
+    data[32*11+:32] = word11;
+    return data;
+  endfunction
+
+  function automatic bit [CTRL_DATA_BITS-1:0] pair_words(bit [159:0] lo_value, bit [159:0] lo_mask,
+                                                         bit [159:0] hi_value, bit [159:0] hi_mask,
+                                                         bit [31:0] word20, bit [31:0] word21);
+    bit [CTRL_DATA_BITS-1:0] data;
+    data = '0;
+    data[159:0] = lo_value;
+    data[319:160] = lo_mask;
+    data[479:320] = hi_value;
+    data[639:480] = hi_mask;
+    data[32*20+:32] = word20;
+    data[32*21+:32] = word21;
+    return data;
+  endfunction
+
+  task automatic test_ternary();
+    pzl_model model;
+    vliw_slot_t slots[NUM_CONT];
+    bit [CTRL_DATA_BITS-1:0] data;
+    bit [CTRL_DATA_BITS-1:0] want;
+    bit [CTRL_DATA_BITS-1:0] rdata;
+    model = word_model();
+
+    // key bytes 0 to 3 are W0, low byte first
+    stage_set(model, 0, SREG_TABLE_CTRL, 32'h3);
+    stage_set(model, 0, SREG_TERN_KEY, 4);
+    for (int j = 0; j < 4; j++) stage_set(model, 0, SREG_TERN_KEY_SEL + 4 * j, 256 + j);
+    stage_set(model, 0, SREG_NEXT_TABLE, 32'hFF);
+    stage_set(model, 0, SREG_MISS_RESOURCE, 32'h3FFF);
+    clear_slots(slots);
+    slots[B_BASE+5] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h11);
+    write_instr(model, 0, 1, slots);
+    slots[B_BASE+5] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h22);
+    write_instr(model, 0, 2, slots);
+    slots[B_BASE+5] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h33);
+    write_instr(model, 0, 3, slots);
+    keyless_stage(model, 7, 1, 0, 15);
+    clear_slots(slots);
+    slots[B_BASE+20] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h70);
+    write_instr(model, 7, 1, slots);
+
+    // entry 3 invalid, entry 5 exact with next_en to stage 7, entry 9 on the top byte
+    void'(table_op(
+        model, OP_WRITE, 0, TBL_TCAM, 3, tern_words(32'h0A00_0001, 32'hFFFF_FFFF, 32'h0000_0003, 0)
+    ));
+    data = tern_words(32'h0A00_0001, 32'hFFFF_FFFF, 32'h8246_08A1, 32'hABCD_EF17);
+    for (int i = 12; i < STAGING_WORDS; i++) data[32*i+:32] = 32'h5A5A_5A5A;
+    void'(table_op(model, OP_WRITE, 0, TBL_TCAM, 5, data));
+    void'(table_op(
+        model, OP_WRITE, 0, TBL_TCAM, 9, tern_words(32'h0A00_0000, 32'hFF00_0000, 32'h8004_0022, 0)
+    ));
+
+    run(model, word_header(32'h0A00_0001));
+    check(model.last_result[0].tern_hit && model.last_result[0].tern_index == 5,
+          "lowest valid matching entry wins");
+    check_value(
+        {model.last_result[0].action, model.last_result[0].ad_addr, model.last_result[0].res_idx}, {
+        5'd1, 12'h045, 14'h0123}, "entry action fields");
+    check_value(last_cont(model, B_BASE + 5), 8'h11, "action of entry 5");
+    check_value(last_cont(model, B_BASE + 20), 8'h70, "next_en sends the packet to stage 7");
+
+    run(model, word_header(32'h0A00_00FF));
+    check_value(last_cont(model, B_BASE + 5), 8'h22, "masked entry 9");
+    check_value(last_cont(model, B_BASE + 20), 32'hDEAD_BEEF, "NEXT_TABLE.hit without next_en");
+    check_value(model.last_result[0].res_idx, 14'h0002, "entry 9 resource");
+
+    run(model, word_header(32'h0B00_0001));
+    check(!model.last_result[0].hit && model.last_result[0].res_idx == 14'h3FFF,
+          "ternary miss takes the miss resource");
+    check_value(last_cont(model, B_BASE + 5), 32'hDEAD_BEEF, "miss action writes nothing");
+
+    // readback in the staging layout, zero above bit 4 of word 11 and above word 11
+    rdata = table_op(model, OP_READ, 0, TBL_TCAM, 5);
+    want = '0;
+    want[31:0] = 32'h0A00_0001;
+    want[32*5+:32] = 32'hFFFF_FFFF;
+    want[32*10+:32] = 32'h8246_08A1;
+    want[32*11+:32] = 32'h0000_0017;
+    check(rdata == want, "ternary entry readback");
+    check_value(model.reg_read(GLOBAL_BASE + REG_STAGING + 4 * 11), 32'h17, "read into staging");
+
+    // entry 3 made valid takes over
+    void'(table_op(
+        model, OP_WRITE, 0, TBL_TCAM, 3, tern_words(32'h0A00_0001, 32'hFFFF_FFFF, 32'h8000_0003, 0)
+    ));
+    run(model, word_header(32'h0A00_0001));
+    check_value(last_cont(model, B_BASE + 5), 8'h33, "entry 3 now valid and lowest");
+
+    // read-and-clear leaves entry 9 empty
+    rdata = table_op(model, OP_READ_CLEAR, 0, TBL_TCAM, 9);
+    check_value(rdata[32*10+:32], 32'h8004_0022, "read-and-clear returns the entry");
+    run(model, word_header(32'h0A00_00FF));
+    check(!model.last_result[0].hit, "cleared entry misses");
+    check(table_op(model, OP_READ, 0, TBL_TCAM, 9) == '0, "cleared entry reads zero");
+    check(!table_claimed(model, TBL_TCAM, 256) && !table_claimed(model, TBL_TCAM_PAIR, 128),
+          "ternary addresses beyond the table unclaimed");
+
+    // a 20-byte key still compares every entry with the low half, a 21-byte key chains
+    stage_set(model, 0, SREG_TERN_KEY, 20);
+    stage_set(model, 0, SREG_TERN_KEY_SEL + 4 * 19, 259);
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_TCAM,
+        1,
+        tern_words(
+            160'h0A << 152, 160'hFF << 152, 32'h8000_0002, 0)
+    ));
+    run(model, word_header(32'h0A00_0000));
+    check(model.last_result[0].tern_hit && model.last_result[0].tern_index == 1,
+          "odd entry hits with a 20-byte key");
+    stage_set(model, 0, SREG_TERN_KEY, 21);
+    run(model, word_header(32'h0A00_0000));
+    check(!model.last_result[0].hit, "21-byte key chains entry 1 behind invalid entry 0");
+  endtask
+
+  task automatic test_chained();
+    pzl_model model;
+    bit [CTRL_DATA_BITS-1:0] rdata;
+    bit [CTRL_DATA_BITS-1:0] want;
+    model = word_model();
+
+    // 24-byte key: W0 in bytes 0 to 3, W1 in bytes 20 to 23
+    stage_set(model, 0, SREG_TABLE_CTRL, 32'h3);
+    stage_set(model, 0, SREG_TERN_KEY, 24);
+    for (int j = 0; j < 4; j++) begin
+      stage_set(model, 0, SREG_TERN_KEY_SEL + 4 * j, 256 + j);
+      stage_set(model, 0, SREG_TERN_KEY_SEL + 4 * (20 + j), 260 + j);
+    end
+    stage_set(model, 0, SREG_NEXT_TABLE, 32'hFF);
+
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_TCAM_PAIR,
+        2,
+        pair_words(
+            32'h1111_1111, 32'hFFFF_FFFF, 32'h2222_2222, 32'hFFFF_FFFF, 32'h800E_0063, 0)
+    ));
+    run(model, word_header(32'h1111_1111, 32'h2222_2222));
+    check(
+        model.last_result[0].hit && model.last_result[0].action == 3 &&
+          model.last_result[0].res_idx == 7,
+        "chained entry with both halves matching");
+    run(model, word_header(32'h1111_1111, 32'h3333_3333));
+    check(!model.last_result[0].hit, "chained entry with only the low half matching misses");
+    run(model, word_header(32'h1211_1111, 32'h2222_2222));
+    check(!model.last_result[0].hit, "chained entry with only the high half matching misses");
+
+    // pair 6 ignores the high half
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_TCAM_PAIR,
+        6,
+        pair_words(
+            32'h1111_1111, 32'hFFFF_FFFF, 0, 0, 32'h8000_0004, 0)
+    ));
+    run(model, word_header(32'h1111_1111, 32'h3333_3333));
+    check(model.last_result[0].action == 4 && model.last_result[0].tern_index == 12,
+          "pair 6 matches when pair 2 has only its low half");
+    run(model, word_header(32'h1111_1111, 32'h2222_2222));
+    check(model.last_result[0].action == 3, "lowest of two matching pairs");
+
+    // entry 2p+1 carries the high half and the same action fields
+    rdata = table_op(model, OP_READ, 0, TBL_TCAM, 5);
+    check(
+        rdata[159:0] == 32'h2222_2222 && rdata[319:160] == 32'hFFFF_FFFF &&
+          rdata[32*10+:32] == 32'h800E_0063,
+        "pair write fills entry 2p+1");
+
+    // clearing the valid bit of entry 5 alone breaks pair 2, and the pair reads invalid
+    void'(table_op(
+        model, OP_WRITE, 0, TBL_TCAM, 5, tern_words(32'h2222_2222, 32'hFFFF_FFFF, 32'h000E_0063, 0)
+    ));
+    rdata = table_op(model, OP_READ, 0, TBL_TCAM_PAIR, 2);
+    want = pair_words(32'h1111_1111, 32'hFFFF_FFFF, 32'h2222_2222, 32'hFFFF_FFFF, 32'h000E_0063, 0);
+    check(rdata == want, "pair readback with one entry invalid");
+    run(model, word_header(32'h1111_1111, 32'h2222_2222));
+    check_value(model.last_result[0].action, 4, "broken pair skipped");
+
+    rdata = table_op(model, OP_READ_CLEAR, 0, TBL_TCAM_PAIR, 6);
+    check_value(rdata[32*20+:32], 32'h8000_0004, "pair read-and-clear returns the pair");
+    run(model, word_header(32'h1111_1111, 32'h2222_2222));
+    check(!model.last_result[0].hit, "cleared pair misses");
+    check(table_op(model, OP_READ, 0, TBL_TCAM, 12) == '0 && table_op(
+          model, OP_READ, 0, TBL_TCAM, 13) == '0, "both entries of a cleared pair zero");
+  endtask
+
+  // exact with ternary on miss
+  task automatic test_exact_ternary();
+    pzl_model model;
+    bit [CTRL_DATA_BITS-1:0] data;
+    model = word_model();
+    stage_set(model, 0, SREG_TABLE_CTRL, 32'h5);
+    stage_set(model, 0, SREG_EXACT_KEY, 4);
+    stage_set(model, 0, SREG_TERN_KEY, 4);
+    for (int j = 0; j < 4; j++) begin
+      stage_set(model, 0, SREG_EXACT_KEY_SEL + 4 * j, 256 + j);
+      stage_set(model, 0, SREG_TERN_KEY_SEL + 4 * j, 256 + j);
+    end
+    stage_set(model, 0, SREG_NEXT_TABLE, 32'h64);
+    stage_set(model, 0, SREG_MISS_ACTION, 32'h0000_0107);
+
+    // both ways use row 0 whatever the hash
+    data = '0;
+    data[127:0] = 128'h0A00_0001;
+    data[32*4+:32] = 32'h8000_0005;
+    void'(table_op(model, OP_WRITE, 0, TBL_EXACT, 0, data));
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_TCAM,
+        0,
+        tern_words(
+            32'h0A00_0000, 32'hFF00_0000, 32'h8000_0006, 32'h19)
+    ));
+    run(model, word_header(32'h0A00_0001));
+    check(
+        model.last_result[0].exact_hit && model.last_result[0].action == 5 &&
+          model.last_result[0].next_table == 4,
+        "exact hit first");
+    run(model, word_header(32'h0A00_0002));
+    check(
+        model.last_result[0].tern_hit && model.last_result[0].action == 6 &&
+          model.last_result[0].next_table == 9,
+        "ternary on exact miss, with next_en");
+    run(model, word_header(32'h0B00_0002));
+    check(
+        !model.last_result[0].hit && model.last_result[0].action == 7 &&
+          model.last_result[0].ad_addr == 1 && model.last_result[0].next_table == 6,
+        "miss of both");
+  endtask
+
+  task automatic test_gateway();
+    pzl_model   model;
+    vliw_slot_t slots [NUM_CONT];
+    model = word_model();
+    keyless_stage(model, 0, 1, 0, 15);
+    clear_slots(slots);
+    slots[B_BASE+5] = vliw_slot(VOP_SET, BSRC_IMM, 0, 1, 0, 1, 0, PRED_GATEWAY);
+    slots[B_BASE+6] = vliw_slot(VOP_SET, BSRC_IMM, 0, 2);
+    write_instr(model, 0, 1, slots);
+    keyless_stage(model, 5, 1, 0, 15);
+    clear_slots(slots);
+    slots[B_BASE+7] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h55);
+    write_instr(model, 5, 1, slots);
+
+    // W0[15:0] == 0x1234, W1 > W2, W3 valid, false
+    stage_set(model, 0, SREG_GW_CTRL, 32'h51);
+    stage_set(model, 0, SREG_GW_CMP + 12'h00, 32'h0000_00A0);
+    stage_set(model, 0, SREG_GW_CMP + 12'h04, 32'h0000_FFFF);
+    stage_set(model, 0, SREG_GW_CMP + 12'h08, 32'h0000_1234);
+    stage_set(model, 0, SREG_GW_CMP + 12'h10, 32'h000B_A2A1);
+    stage_set(model, 0, SREG_GW_CMP + 12'h14, 32'hFFFF_FFFF);
+    stage_set(model, 0, SREG_GW_CMP + 12'h20, 32'h0004_00A3);
+    stage_set(model, 0, SREG_GW_CMP + 12'h30, 32'h0007_0000);
+    stage_set(model, 0, SREG_GW_TABLE, 32'hFF00_B400);
+
+    run(model, word_header(32'hABCD_1234, 5, 9));
+    check(model.last_result[0].ran && model.last_result[0].pred[PRED_GATEWAY],
+          "row 5 runs with gateway 1");
+    check(last_cont(model, B_BASE + 5) == 1 && last_cont(model, B_BASE + 6) == 2 && last_cont(
+          model, B_BASE + 7) == 32'hDEAD_BEEF, "row 5 slots");
+    run(model, word_header(32'h0000_1235, 5, 9));
+    check(last_cont(model, B_BASE + 5) == 32'hDEAD_BEEF && last_cont(model, B_BASE + 6) == 2,
+          "row 4 runs with gateway 0");
+    run(model, word_header(32'h0000_1234, 10, 9));
+    check(model.last_result[0].skipped && !model.last_result[0].ran, "row 7 skips");
+    check(last_cont(model, B_BASE + 6) == 32'hDEAD_BEEF && last_cont(model, B_BASE + 7) == 8'h55,
+          "skip runs no action and goes to GW_CTRL.next");
+    run(model, word_header(32'h0000_0000, 10, 9));
+    check(model.last_result[0].skipped && last_cont(model, B_BASE + 7) == 8'h55,
+          "row 6 outcome 3 skips");
+    stage_set(model, 0, SREG_GW_CTRL, 32'h50);
+    run(model, word_header(32'h0000_1234, 10, 9));
+    check(last_cont(model, B_BASE + 5) == 32'hDEAD_BEEF && last_cont(model, B_BASE + 6
+          ) == 2 && last_cont(model, B_BASE + 7) == 32'hDEAD_BEEF,
+          "disabled gateway runs with gateway 0");
+  endtask
+
+  task automatic test_dependency();
+    pzl_model model;
+    vliw_slot_t slots[NUM_CONT];
+    bit [1:0] setting1[6];
+    bit [1:0] setting2[6];
+    bit [31:0] want_w5[6];
+    bit [31:0] want_w7[6];
+    bit [31:0] want_b10[6];
+    model_phv_t match1;
+    model_phv_t match2;
+    model_phv_t action2;
+    model_phv_t out2;
+    model = word_model();
+
+    keyless_stage(model, 0, 1, 0, 1);
+    clear_slots(slots);
+    slots[W_BASE+4]  = vliw_slot(VOP_ADD, BSRC_IMM, 0, 1, 0);
+    slots[W_BASE+6]  = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h1111);
+    slots[B_BASE+12] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h0C);
+    write_instr(model, 0, 1, slots);
+
+    // stage 1 sees W4 == 0x11 in its match PHV only when it follows stage 0 by match
+    keyless_stage(model, 1, 1, 0, 2);
+    clear_slots(slots);
+    slots[W_BASE+5]  = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, 4);
+    slots[W_BASE+6]  = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h2222);
+    slots[B_BASE+12] = vliw_slot(VOP_INVALID);
+    slots[B_BASE+10] = vliw_slot(VOP_SET, BSRC_IMM, 0, 1, 0, 1, 0, PRED_GATEWAY);
+    write_instr(model, 1, 1, slots);
+    stage_set(model, 1, SREG_GW_CTRL, 32'h1);
+    stage_set(model, 1, SREG_GW_CMP + 12'h00, 32'h0000_00A4);
+    stage_set(model, 1, SREG_GW_CMP + 12'h04, 32'hFFFF_FFFF);
+    stage_set(model, 1, SREG_GW_CMP + 12'h08, 32'h11);
+    for (int c = 1; c < 4; c++) stage_set(model, 1, SREG_GW_CMP + 12'h10 * c, 32'h0005_0000);
+    stage_set(model, 1, SREG_GW_TABLE, 32'h4);
+
+    keyless_stage(model, 2, 1, 0, 15);
+    clear_slots(slots);
+    slots[W_BASE+7] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, 5);
+    write_instr(model, 2, 1, slots);
+
+    setting1 = '{0, 1, 2, 2, 0, 0};
+    setting2 = '{0, 0, 0, 2, 2, 1};
+    want_w5  = '{32'h11, 32'h11, 32'h0, 32'h0, 32'h11, 32'h11};
+    want_w7  = '{32'h11, 32'h11, 32'h0, 32'h0, 32'h0, 32'h11};
+    want_b10 = '{1, 32'hDEAD_BEEF, 32'hDEAD_BEEF, 32'hDEAD_BEEF, 1, 1};
+    foreach (setting1[i]) begin
+      model.reg_write(stage_addr(1, SREG_DEPENDENCY), setting1[i]);
+      model.reg_write(stage_addr(2, SREG_DEPENDENCY), setting2[i]);
+      run(model, word_header(32'h10));
+      check(last_cont(model, W_BASE + 4) == 32'h11 && last_cont(model, W_BASE + 6
+            ) == 32'h2222 && !model.last_phv.valid[B_BASE+12] && cont_get(
+            model.last_phv, B_BASE + 12) == 8'h0C, $sformatf(
+            "settings %0d/%0d: stage 1 write stays", setting1[i], setting2[i]));
+      check(last_cont(model, W_BASE + 5) == want_w5[i] && last_cont(model, W_BASE + 7
+            ) == want_w7[i] && last_cont(model, B_BASE + 10) == want_b10[i], $sformatf(
+            "settings %0d/%0d: operands", setting1[i], setting2[i]));
+    end
+
+    // the PHVs of the last packet, match then action
+    match1 = model.last_match_phv(1);
+    match2 = model.last_match_phv(2);
+    action2 = model.last_action_phv(2);
+    out2 = model.last_out_phv(2);
+    check(match1.valid[W_BASE+4] && cont_get(match1, W_BASE + 4
+          ) == 32'h11 && !match2.valid[W_BASE+5] && cont_get(action2, W_BASE + 5
+          ) == 32'h11 && cont_get(out2, W_BASE + 7) == 32'h11, "stage PHVs kept per packet");
+    model.reg_write(stage_addr(1, SREG_DEPENDENCY), 2);
+    model.reg_write(stage_addr(2, SREG_DEPENDENCY), 2);
+    run(model, word_header(32'h10));
+    match2 = model.last_match_phv(2);
+    action2 = model.last_action_phv(2);
+    out2 = model.last_out_phv(2);
+    check(!match2.valid[W_BASE+4] && !action2.valid[W_BASE+4] && cont_get(out2, W_BASE + 4
+          ) == 32'h11, "none after none");
+
+    // stage 0 skips stage 1; the run decision follows the next-table value under none
+    stage_set(model, 0, SREG_NEXT_TABLE, 32'h22);
+    run(model, word_header(32'h10));
+    check(!model.last_result[1].ran && model.last_result[2].ran && last_cont(model, W_BASE + 6
+          ) == 32'h1111 && last_cont(model, W_BASE + 7) == 0, "stage 1 not run under none");
+  endtask
+
+  task automatic test_latency();
+    pzl_model model;
+    model = new();
+    check_value(model.program_latency(), 136, "all match, shallow");
+    model.reg_write(GLOBAL_BASE + REG_CTRL, 32'h2);
+    check_value(model.program_latency(), 156, "all match, deep");
+    model.reg_write(GLOBAL_BASE + REG_CTRL, 32'h0);
+    for (int k = 0; k < NUM_STAGES; k++) model.reg_write(stage_addr(k, SREG_DEPENDENCY), 2);
+    check_value(model.program_latency(), 48, "all none, shallow");
+    for (int k = 1; k < 6; k++) model.reg_write(stage_addr(k, SREG_DEPENDENCY), 1);
+    check_value(model.program_latency(), 58, "five action and six none");
+    model.reg_write(stage_addr(1, SREG_DEPENDENCY), 3);
+    check_value(model.program_latency(), 64, "setting 3 counts as match");
+  endtask
+
+  // SALU_CTRL from its fields
+  function automatic bit [31:0] salu_ctrl(
+      int unsigned width, bit paired, int unsigned cmp0, bit cmp0_hi, bit cmp0_p, int unsigned cmp1,
+      bit cmp1_hi, bit cmp1_p, int unsigned lo_op, bit lo_p, int unsigned hi_op, bit hi_p,
+      int unsigned out, bit [3:0] lo_cond, bit [3:0] hi_cond);
+    return (width << 0) | (paired << 2) | (cmp0 << 3) | (cmp0_hi << 6) | (cmp0_p << 7) |
+        (cmp1 << 8) | (cmp1_hi << 11) | (cmp1_p << 12) | (lo_op << 13) | (lo_p << 16) |
+        (hi_op << 17) | (hi_p << 20) | (out << 21) | (lo_cond << 24) | (hi_cond << 28);
+  endfunction
+
+  function automatic void salu_instr(pzl_model model, int unsigned stage, int unsigned salu,
+                                     int unsigned index, bit [31:0] ctrl, bit [31:0] const0,
+                                     bit [31:0] const1, bit [31:0] oper);
+    bit [11:0] base;
+    base = SREG_SALU + 12'h40 * salu + 12'h10 * index;
+    stage_set(model, stage, base, ctrl);
+    stage_set(model, stage, base + 4, const0);
+    stage_set(model, stage, base + 8, const1);
+    stage_set(model, stage, base + 12, oper);
+  endfunction
+
+  // action map entries of actions 0 to 7
+  function automatic void action_map(pzl_model model, int unsigned stage, bit [63:0] entries);
+    stage_set(model, stage, SREG_ACTION_MAP, entries[31:0]);
+    stage_set(model, stage, SREG_ACTION_MAP + 4, entries[63:32]);
+  endfunction
+
+  task automatic test_salu();
+    pzl_model model;
+    vliw_slot_t slots[NUM_CONT];
+    int unsigned rows[$];
+    int unsigned want_rows[$];
+    bit [31:0] want_out[8];
+    bit [31:0] operands[4];
+    bit [31:0] want_cond[4];
+    bit [CTRL_DATA_BITS-1:0] rdata;
+    model = word_model();
+
+    // action 1 SALU 0 instr 0, 2 SALU 0 instr 1, 3 SALU 1 instr 2, 4 SALU 0 instr 3,
+    // 5 SALU 1 instr 0, 6 SALU 1 instr 1
+    action_map(model, 0, 64'h0028_2007_3005_0400);
+    keyless_stage(model, 0, 1, 5, 15);
+    clear_slots(slots);
+    slots[B_BASE+9]  = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h77, 0, 1, 0, PRED_SALU0);
+    slots[B_BASE+10] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h33, 0, 1, 0, PRED_SALU1);
+    for (int a = 1; a < 7; a++) write_instr(model, 0, a, slots);
+
+    // 8-bit SADD of P into byte 5 of row 0
+    salu_instr(model, 0, 0, 0, 32'h0F61_8000, 0, 0, 32'h0000_08A0);
+    check_value(salu_ctrl(0, 0, 0, 0, 0, 0, 0, 0, 4, 1, 0, 0, 3, 4'hF, 4'h0), 32'h0F61_8000,
+                "SALU_CTRL encoder");
+    void'(table_op(model, OP_WRITE, 0, TBL_SALU0, 0, 128'h00112233_44556677_8899AABB_CCDDEEFF));
+    run(model, word_header(32'h0000_0010));
+    check_value(last_cont(model, B_BASE + 8), 8'hBA, "8-bit SADD below the limit");
+    check_value(last_cont(model, B_BASE + 9), 8'h77, "predicate bit 2 set");
+    check_value(last_cont(model, B_BASE + 10), 32'hDEAD_BEEF, "predicate bit 3 clear when off");
+    run(model, word_header(32'hFFFF_FF60));
+    check_value(last_cont(model, B_BASE + 8), 8'hFF, "8-bit SADD saturates, P cut to 8 bits");
+    check_row(model.salu_row(0, 0, 0), 128'h00112233_44556677_8899FFBB_CCDDEEFF,
+              "only byte 5 of row 0 changes");
+
+    // paired 64-bit: lo + C0 (all ones), hi + P; unit 4097 is row 1
+    stage_set(model, 0, SREG_MISS_ACTION, 2);
+    stage_set(model, 0, SREG_MISS_RESOURCE, 4097);
+    salu_instr(model, 0, 0, 1, salu_ctrl(3, 1, 0, 0, 0, 0, 0, 0, 2, 0, 2, 1, 4, 4'hF, 4'hF),
+               32'hFFFF_FFFF, 0, 32'h0000_A8A0);
+    void'(table_op(model, OP_WRITE, 0, TBL_SALU0, 1, 128'h00000001_FFFFFFFF_00000000_00000000));
+    run(model, word_header(32'h1));
+    check_row(model.salu_row(0, 0, 1), 128'h00000002_00000000_FFFFFFFF_FFFFFFFF,
+              "paired 64-bit update with carry");
+    check_value(last_cont(model, W_BASE + 8), 0, "new hi cut to the container");
+    check_value(last_cont(model, B_BASE + 9), 8'h77, "predicate over 64 bits");
+
+    // RSUB on SALU 1: C0 - cell, output old lo
+    stage_set(model, 0, SREG_MISS_ACTION, 3);
+    stage_set(model, 0, SREG_MISS_RESOURCE, 3);
+    salu_instr(model, 0, 1, 2, 32'h0F20_C001, 32'h10, 0, 32'h0000_5EA0);
+    void'(table_op(model, OP_WRITE, 0, TBL_SALU1, 0, 128'h00000000_00000000_00300000_00000000));
+    run(model, word_header(32'h1));
+    check_row(model.salu_row(0, 1, 0), 128'h00000000_00000000_FFE00000_00000000, "RSUB");
+    check_value(last_cont(model, H_BASE + 30), 16'h0030, "old lo");
+    check(last_cont(model, B_BASE + 10) == 8'h33 && last_cont(model, B_BASE + 9) == 32'hDEAD_BEEF,
+          "predicate bit 3 set, bit 2 clear");
+
+    // SSUB saturating at zero and SUB wrapping in an 8-bit pair, output old hi
+    stage_set(model, 0, SREG_MISS_ACTION, 6);
+    stage_set(model, 0, SREG_MISS_RESOURCE, 0);
+    salu_instr(model, 0, 1, 1, 32'hFF46_A004, 32'h10, 32'h10, 32'h0000_0CA0);
+    void'(table_op(model, OP_WRITE, 0, TBL_SALU1, 0, 128'h00000000_00000000_FFE00000_00000508));
+    run(model, word_header(32'h1));
+    check_row(model.salu_row(0, 1, 0), 128'h00000000_00000000_FFE00000_0000F500,
+              "SSUB to zero, SUB wraps");
+    check_value(last_cont(model, B_BASE + 12), 8'h05, "old hi");
+
+    // every output kind, from a 16-bit pair at unit 10 (row 2, bits 95:64)
+    stage_set(model, 0, SREG_MISS_ACTION, 4);
+    stage_set(model, 0, SREG_MISS_RESOURCE, 10);
+    void'(table_op(model, OP_WRITE, 0, TBL_SALU0, 2, 128'h00000000_01000005_00000000_00000000));
+    want_out = '{32'hDEAD_BEEF, 6, 16'hFE, 9, 16'hFB, 1, 0, 1};
+    for (int k = 0; k < 8; k++) begin
+      salu_instr(model, 0, 0, 3, 32'hFF06_4AB5 | (k << 21), 1, 1, 32'h0000_5EA0);
+      run(model, word_header(32'h7));
+      check_value(last_cont(model, H_BASE + 30), want_out[k], $sformatf("output kind %0d", k));
+      check_value(model.last_result[0].pred[PRED_SALU0], !(k inside {0, 6}), $sformatf(
+                  "predicate of output kind %0d", k));
+    end
+    check_row(model.salu_row(0, 0, 2), 128'h00000000_00F8000D_00000000_00000000,
+              "pair after eight updates");
+
+    // conditions: SET P when lo < P and lo != C1
+    stage_set(model, 0, SREG_MISS_ACTION, 5);
+    stage_set(model, 0, SREG_MISS_RESOURCE, 100);
+    salu_instr(model, 0, 1, 0, 32'hD261_22A2, 0, 32'h50, 32'h0000_A9A0);
+    operands  = '{32'h30, 32'h20, 32'h50, 32'h90};
+    want_cond = '{32'h30, 32'h30, 32'h50, 32'h50};
+    foreach (operands[i]) begin
+      run(model, word_header(operands[i]));
+      check_value(last_cont(model, W_BASE + 9), want_cond[i], $sformatf("condition step %0d", i));
+    end
+
+    // output cond_lo where hi_cond differs, on the frozen value
+    salu_instr(model, 0, 1, 0, 32'hD2E1_22A2, 0, 32'h50, 32'h0000_A9A0);
+    run(model, word_header(32'h90));
+    check(last_cont(model, W_BASE + 9) == 0 && !model.last_result[0].pred[PRED_SALU1],
+          "cond_lo output of table entry 3");
+    check_row(model.salu_row(0, 1, 25), 128'h50, "unit 100 is row 25");
+
+    // the rows changed, and a write of an unchanged value is not listed
+    void'(table_op(model, OP_WRITE, 0, TBL_SALU0, 7, '0));
+    model.touched_rows(0, TBL_SALU0, rows);
+    want_rows = '{0, 1, 2};
+    check(rows == want_rows, "touched rows of SALU 0");
+    model.touched_rows(0, TBL_SALU1, rows);
+    want_rows = '{0, 25};
+    check(rows == want_rows, "touched rows of SALU 1");
+    model.touched_rows(1, TBL_SALU0, rows);
+    check(rows.size() == 0, "no rows touched in stage 1");
+
+    // read-and-clear in stream order
+    rdata = table_op(model, OP_READ_CLEAR, 0, TBL_SALU1, 25);
+    check_value(rdata[127:0], 128'h50, "SALU read-and-clear returns the row");
+    run(model, word_header(32'h40));
+    check_row(model.salu_row(0, 1, 25), 128'h40, "packet behind the clear sees zero");
+  endtask
+
+  task automatic test_output_order();
+    pzl_model model;
+    vliw_slot_t slots[NUM_CONT];
+    bit [7:0] entries[5];
+    bit [7:0] want[5];
+    model = word_model();
+    keyless_stage(model, 0, 1, 0, 15);
+    clear_slots(slots);
+    slots[C_COLOR] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h40);
+    write_instr(model, 0, 1, slots);
+    salu_instr(model, 0, 0, 0, 32'h0F60_2000, 32'h11, 0, 32'h0000_3D00);
+    salu_instr(model, 0, 1, 0, 32'h0F60_2000, 32'h22, 0, 32'h0000_3D00);
+
+    // meter 0 has no bucket, so every packet is red
+    entries = '{8'hA4, 8'h24, 8'h04, 8'h00, 8'h80};
+    want = '{8'h02, 8'h22, 8'h11, 8'h40, 8'h02};
+    foreach (entries[i]) begin
+      action_map(model, 0, {48'h0, entries[i], 8'h0});
+      run(model, word_header(32'h1));
+      check_value(last_cont(model, C_COLOR), want[i], $sformatf("output order, map %02h", entries[i]
+                  ));
+    end
+  endtask
+
+  task automatic test_counter();
+    pzl_model model;
+    bit [CTRL_DATA_BITS-1:0] rdata;
+    int unsigned rows[$];
+    model = word_model();
+    keyless_stage(model, 0, 1, 8195, 15);
+    action_map(model, 0, 64'h4000);
+    run(model, word_header(1, 0, 0, 0, 0, 100));
+    run(model, word_header(1, 0, 0, 0, 0, 1500));
+    check_row(model.counter_row(0, 3), 128'h00000000_00000640_00000000_00000002,
+              "pair 3 after two packets");
+    rdata = table_op(model, OP_READ_CLEAR, 0, TBL_COUNTER, 3);
+    check(rdata[127:0] == 128'h00000000_00000640_00000000_00000002 && rdata[767:128] == '0,
+          "counter read-and-clear");
+    run(model, word_header(1, 0, 0, 0, 0, 64));
+    check_row(model.counter_row(0, 3), 128'h00000000_00000040_00000000_00000001,
+              "counter after clear");
+    void'(table_op(model, OP_WRITE, 0, TBL_COUNTER, 3, 128'hFFFFFFFF_FFFFFFF0_FFFFFFFF_FFFFFFFF));
+    run(model, word_header(1, 0, 0, 0, 0, 32));
+    check_row(model.counter_row(0, 3), 128'h00000000_00000010_00000000_00000000, "counters wrap");
+    model.touched_rows(0, TBL_COUNTER, rows);
+    check(rows.size() == 1 && rows[0] == 3, "touched counter pair");
+  endtask
+
+  function automatic bit [255:0] meter_bits(bit [39:0] tc, bit [39:0] tp, bit [47:0] last,
+                                            bit [15:0] cir, bit [15:0] pir, bit [23:0] cbs,
+                                            bit [23:0] pbs, bit aware);
+    bit [255:0] row;
+    row = '0;
+    row[39:0] = tc;
+    row[79:40] = tp;
+    row[127:80] = last;
+    row[143:128] = cir;
+    row[159:144] = pir;
+    row[183:160] = cbs;
+    row[207:184] = pbs;
+    row[208] = aware;
+    return row;
+  endfunction
+
+  task automatic test_meter();
+    pzl_model model;
+    int unsigned lengths[6];
+    bit [47:0] stamps[6];
+    bit [1:0] colors[6];
+    bit [7:0] pre[5];
+    bit [1:0] aware_colors[5];
+    int unsigned rows[$];
+    model = word_model();
+    keyless_stage(model, 0, 1, 1024 + 4, 15);
+    action_map(model, 0, 64'h8000);
+
+    // 1 and 2 bytes per meter-time unit, 1000 and 2000 byte bursts, empty at time 0
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_METER,
+        4,
+        meter_bits(
+            0, 0, 0, 16'hF002, 16'hF004, 1000, 2000, 0) | (256'h5 << 250)
+    ));
+    lengths = '{500, 500, 17, 983, 17, 100};
+    stamps  = '{1000, 1000, 1000, 1000, 1000, 1100};
+    colors  = '{COLOR_GREEN, COLOR_GREEN, COLOR_YELLOW, COLOR_YELLOW, COLOR_RED, COLOR_GREEN};
+    foreach (lengths[i]) begin
+      run(model, word_header(1, 0, 0, 0, 0, lengths[i], stamps[i]));
+      check_value(last_cont(model, C_COLOR), colors[i], $sformatf("meter packet %0d", i));
+    end
+    check_row(model.meter_row(0, 4), meter_bits(
+              0, 40'd6553600, 1100, 16'hF002, 16'hF004, 1000, 2000, 0) | (256'h5 << 250),
+              "meter row after six packets, reserved bits kept");
+
+    // committed bucket one unit short of the packet, then exactly the packet
+    stage_set(model, 0, SREG_MISS_RESOURCE, 5);
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_METER,
+        5,
+        meter_bits(
+            40'h10_FFFF, 40'h10_0000_0000, 0, 0, 0, 24'hFFFFFF, 24'hFFFFFF, 0)
+    ));
+    run(model, word_header(1, 0, 0, 0, 0, 17, 1200));
+    check_value(last_cont(model, C_COLOR), COLOR_YELLOW, "one unit short is yellow");
+    check_row(model.meter_row(0, 5), meter_bits(
+              40'h10_FFFF, 40'h0F_FFEF_0000, 1200, 0, 0, 24'hFFFFFF, 24'hFFFFFF, 0),
+              "yellow takes Tp");
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_METER,
+        5,
+        meter_bits(
+            40'h11_0000, 40'h10_0000_0000, 0, 0, 0, 24'hFFFFFF, 24'hFFFFFF, 0)
+    ));
+    run(model, word_header(1, 0, 0, 0, 0, 17, 1200));
+    check_value(last_cont(model, C_COLOR), COLOR_GREEN, "exact committed bucket is green");
+    check_row(model.meter_row(0, 5), meter_bits(
+              0, 40'h0F_FFEF_0000, 1200, 0, 0, 24'hFFFFFF, 24'hFFFFFF, 0), "green takes both");
+
+    // elapsed time limited to 2^24 - 1 units
+    stage_set(model, 0, SREG_MISS_RESOURCE, 6);
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_METER,
+        6,
+        meter_bits(
+            0, 0, 0, 16'h0001, 16'hFFFF, 24'hFFFFFF, 24'hFFFFFF, 0)
+    ));
+    run(model, word_header(1, 0, 0, 0, 0, 256, 48'h4000_0000));
+    check_value(last_cont(model, C_COLOR), COLOR_YELLOW, "refill limited by the elapsed limit");
+    check_row(
+        model.meter_row(0, 6), meter_bits(
+        40'hFF_FFFF, 40'hFF_FEFF_0000, 48'h4000_0000, 16'h0001, 16'hFFFF, 24'hFFFFFF, 24'hFFFFFF, 0
+        ), "limited refill row");
+
+    // a last time ahead of the meter time refills nothing
+    stage_set(model, 0, SREG_MISS_RESOURCE, 7);
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_METER,
+        7,
+        meter_bits(
+            0, 40'h3E8_0000, 48'h4000_0005, 16'hF002, 16'hF002, 1000, 1000, 0)
+    ));
+    run(model, word_header(1, 0, 0, 0, 0, 17, 48'h4000_0000));
+    check_value(last_cont(model, C_COLOR), COLOR_YELLOW, "no refill across a backward gap");
+    check_row(model.meter_row(0, 7), meter_bits(
+              0, 40'h3E8_0000 - 40'h11_0000, 48'h4000_0000, 16'hF002, 16'hF002, 1000, 1000, 0),
+              "last follows the meter time");
+
+    // color-aware: pre-color from B61 of the match PHV
+    stage_set(model, 0, SREG_MISS_RESOURCE, 8);
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_METER,
+        8,
+        meter_bits(
+            40'h3E8_0000, 40'h3E8_0000, 0, 0, 0, 1000, 1000, 1)
+    ));
+    pre = '{1, 2, 3, 0, 4};
+    aware_colors = '{COLOR_YELLOW, COLOR_RED, COLOR_RED, COLOR_GREEN, COLOR_GREEN};
+    foreach (pre[i]) begin
+      run(model, word_header(1, 0, 0, 0, pre[i], 100, 48'h4000_0000));
+      check_value(last_cont(model, C_COLOR), aware_colors[i], $sformatf(
+                  "aware, pre-color %0d", pre[i]));
+    end
+    check_row(model.meter_row(0, 8), meter_bits(
+              40'd800 << 16, 40'd700 << 16, 48'h4000_0000, 0, 0, 1000, 1000, 1),
+              "aware meter buckets");
+    model.touched_rows(0, TBL_METER, rows);
+    check(rows.size() == 5 && rows[0] == 4 && rows[4] == 8, "touched meters");
+  endtask
+
+  task automatic test_stage_regs();
+    pzl_model model;
+    bit [11:0] offsets[11];
+    bit [31:0] want[11];
+    bit [11:0] holes[8];
+    stage_cfg_t bank0;
+    stage_cfg_t bank1;
+    model = new();
+    offsets = '{
+        SREG_TERN_KEY,
+        SREG_TERN_KEY_SEL + 12'h09C,
+        SREG_GW_CTRL,
+        SREG_GW_TABLE,
+        12'h1B0,
+        12'h1B4,
+        12'h1B8,
+        12'h21C,
+        12'h2B0,
+        12'h2B8,
+        12'h2BC
+    };
+    want = '{32'h3F, 32'h1FF, 32'hF1, '1, 32'h000F_FFFF, '1, '1, '1, '1, '1, 32'hFFFF};
+    foreach (offsets[i]) begin
+      check(model.reg_okay(stage_addr(11, offsets[i]), 1), $sformatf("register %03h", offsets[i]));
+      model.reg_write(stage_addr(11, offsets[i]), '1);
+      check_value(model.reg_read(stage_addr(11, offsets[i])), want[i], $sformatf(
+                  "fields of %03h", offsets[i]));
+    end
+    holes = '{12'h028, 12'h120, 12'h13C, 12'h148, 12'h18C, 12'h1BC, 12'h220, 12'h2C0};
+    foreach (holes[i]) begin
+      check(!model.reg_okay(stage_addr(11, holes[i]), 0), $sformatf("hole %03h", holes[i]));
+    end
+    model.flip(12'h800);
+    check_value(model.reg_read(stage_addr(11, 12'h2B0)), 0, "SALU_CTRL in the shadow after a flip");
+    model.reg_write(stage_addr(11, 12'h2B0), 32'h1234_5678);
+    bank1 = model.stage_cfg(11, 1);
+    bank0 = model.stage_cfg(11, 0);
+    check(
+        bank1.salu[1][3].const1 == '1 && bank1.salu[1][3].out_cont == 8'hFF &&
+          bank0.salu[1][3].ctrl == 32'h1234_5678 && bank0.salu[1][3].const1 == 0,
+        "SALU instructions banked");
+  endtask
+
+  task automatic test_init();
+    pzl_model model;
+    bit [CTRL_DATA_BITS-1:0] rdata;
+    model = new();
+    void'(table_op(
+        model, OP_WRITE, 3, TBL_TCAM, 10, tern_words(32'h77, 32'hFF, 32'h8000_0001, 32'h1F)
+    ));
+    void'(table_op(model, OP_WRITE, 3, TBL_SALU0, 4095, '1));
+    void'(table_op(model, OP_WRITE, 3, TBL_SALU1, 10, '1));
+    void'(table_op(model, OP_WRITE, 3, TBL_COUNTER, 8191, '1));
+    void'(table_op(model, OP_WRITE, 3, TBL_COUNTER, 10, '1));
+    void'(table_op(model, OP_WRITE, 3, TBL_METER, 1023, '1));
+    check(!table_claimed(model, TBL_SALU0, 4096) && !table_claimed(model, TBL_SALU1, 4096
+          ) && !table_claimed(model, TBL_COUNTER, 8192) && !table_claimed(model, TBL_METER, 1024),
+          "stateful addresses beyond the tables unclaimed");
+    void'(table_op(model, OP_INIT, 0, TBL_EXACT, 10));
+    rdata = table_op(model, OP_READ, 3, TBL_TCAM, 10);
+    check(rdata == tern_words(32'h77, 32'hFF, 0, 0), "init zeroes the ternary action fields only");
+    check(model.salu_row(3, 1, 10) == 0 && model.counter_row(3, 10) == 0,
+          "init zeroes SALU and counter rows");
+    void'(table_op(model, OP_INIT, 0, TBL_EXACT, 4095));
+    void'(table_op(model, OP_INIT, 0, TBL_EXACT, 8191));
+    check(model.salu_row(3, 0, 4095) == 0 && model.counter_row(3, 8191) == 0 && model.meter_row(
+          3, 1023) == '1, "init rows beyond a table leave it");
+    void'(table_op(model, OP_INIT, 0, TBL_EXACT, 1023));
+    check(model.meter_row(3, 1023) == 0, "init zeroes a meter row");
+  endtask
+
   initial begin
     checks   = 0;
     failures = 0;
@@ -643,6 +1548,18 @@ module tb_model;
     test_l2l3();
     test_cuckoo();
     test_files();
+    test_ternary();
+    test_chained();
+    test_exact_ternary();
+    test_gateway();
+    test_dependency();
+    test_latency();
+    test_salu();
+    test_output_order();
+    test_counter();
+    test_meter();
+    test_stage_regs();
+    test_init();
     if (failures == 0 && checks == EXPECTED_CHECKS) begin
       $display("PASS: %0d checks", checks);
     end else begin
