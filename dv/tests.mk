@@ -22,6 +22,16 @@ TEST.parser := dv/unit/parser/parser_tb.f tb 1 +seed=1
 TEST.parser_s2 := dv/unit/parser/parser_tb.f tb 2 +seed=2
 TEST.exact := dv/unit/exact/exact.f tb 1
 TEST.exact_s2 := dv/unit/exact/exact.f tb 2
+TEST.salu := dv/unit/salu/salu.f tb 1
+TEST.salu_s2 := dv/unit/salu/salu.f tb 2
+TEST.ternary := dv/unit/ternary/ternary.f tb 1
+TEST.ternary_s2 := dv/unit/ternary/ternary.f tb 2
+TEST.meter := dv/unit/meter/meter.f tb 1
+TEST.meter_s2 := dv/unit/meter/meter.f tb 2
+TEST.counter := dv/unit/counter/counter.f tb 1
+TEST.counter_s2 := dv/unit/counter/counter.f tb 2
+TEST.gateway := dv/unit/gateway/gateway.f tb 1
+TEST.gateway_s2 := dv/unit/gateway/gateway.f tb 2
 TOP_FILES := dv/tb/top_tb.f
 TEST.top_l2l3 := $(TOP_FILES) tb 1 -initreg random:1 +TEST=l2l3 +seed=1
 TEST.top_deep_parse := $(TOP_FILES) tb 1 -initreg random:1 +TEST=deep_parse +seed=1
@@ -38,3 +48,18 @@ TEST.top_throughput := $(TOP_FILES) tb 1 -initreg random:1 +TEST=throughput +see
 TEST.top_latency := $(TOP_FILES) tb 1 -initreg random:1 +TEST=latency +seed=1
 TEST.top_cases := $(TOP_FILES) tb 1 -initreg random:1 +TEST=cases +seed=1
 TEST.top_l2l3_s2 := $(TOP_FILES) tb 2 --two-state=random:5 --two-state-module pzl_top +TEST=l2l3 +seed=2
+TEST.top_salu_throughput := $(TOP_FILES) tb 1 -initreg random:1 +TEST=salu_throughput +seed=1
+TEST.top_salu_distances := $(TOP_FILES) tb 1 -initreg random:1 +TEST=salu_distances +seed=1
+TEST.top_salu_distances_s2 := $(TOP_FILES) tb 2 -initreg random:2 +TEST=salu_distances +seed=2
+TEST.top_salu_ctrl_race := $(TOP_FILES) tb 1 -initreg random:1 +TEST=salu_ctrl_race +seed=1
+TEST.top_counters_meters := $(TOP_FILES) tb 1 -initreg random:1 +TEST=counters_meters +seed=1
+TEST.top_stateful_idle := $(TOP_FILES) tb 1 -initreg random:1 +TEST=stateful_idle +seed=1
+TEST.top_ternary := $(TOP_FILES) tb 1 -initreg random:1 +TEST=ternary +seed=1
+TEST.top_ternary_commit := $(TOP_FILES) tb 1 -initreg random:1 +TEST=ternary_commit +seed=1
+TEST.top_gateway := $(TOP_FILES) tb 1 -initreg random:1 +TEST=gateway +seed=1
+TEST.top_dependencies := $(TOP_FILES) tb 1 -initreg random:1 +TEST=dependencies +seed=1
+TEST.top_dep_refused := $(TOP_FILES) tb 1 -initreg random:1 +TEST=dep_refused +seed=1
+TEST.top_random_program_s1 := $(TOP_FILES) tb 11 -initreg random:11 +TEST=random_program +seed=11 +max_cycles=3000000
+TEST.top_random_program_s2 := $(TOP_FILES) tb 12 -initreg random:12 +TEST=random_program +seed=12 +max_cycles=3000000
+TEST.top_random_program_s3 := $(TOP_FILES) tb 13 -initreg random:13 +TEST=random_program +seed=13 +max_cycles=3000000
+TEST.top_random_program_s4 := $(TOP_FILES) tb 14 -initreg random:14 +TEST=random_program +seed=14 +max_cycles=3000000

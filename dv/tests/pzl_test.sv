@@ -622,6 +622,7 @@ module pzl_test
   // tests of the match features and of the stateful units
   `include "pzl_test_match.svh"
   `include "pzl_test_stateful.svh"
+  `include "pzl_test_random.svh"
 
   initial begin
     bit found;
@@ -646,6 +647,7 @@ module pzl_test
         found = 1'b0;
         dispatch_match(test_name, found);
         if (!found) dispatch_stateful(test_name, found);
+        if (!found) dispatch_random(test_name, found);
         if (!found) begin
           $error("test: unknown test %s", test_name);
           $finish;
