@@ -164,6 +164,7 @@ module pzl_parser_config
   // entry fields sit behind the valid bits and need no reset
   always_ff @(posedge i_clk) begin
     if (commit_hit && i_ring.write) begin
+      entry_data_r[entry_idx].valid       <= staging_r.valid;
       entry_data_r[entry_idx].state_value <= staging_r.state_value;
       entry_data_r[entry_idx].state_mask  <= staging_r.state_mask;
       entry_data_r[entry_idx].la_value    <= staging_r.la_value;
