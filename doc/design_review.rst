@@ -6,8 +6,7 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added the cases
 marked R2, and a fault found during design is marked D. The table keeps each
-failing case, its severity, the fix, and the test or run that covers it. A row whose feature is not built says so, and its
-test is part of the test plan.
+failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -23,8 +22,10 @@ test is part of the test plan.
        behind it an old match with a new action.
      - data corruption
      - Each part of an entry is written where packets read it.
-     - Ternary match is not built. Test plan: one commit per 64 clocks under
-       full traffic, every packet old or new, never mixed.
+     - ``top_ternary_commit`` (commits to entries that traffic hits, chained
+       and unchained, every packet checked whole old or whole new, torn
+       lookups counted); ``ternary`` unit bench (writes beside lookups every
+       clock).
    * - 2
      - A posted flip let ring writes for the next update reach the shadow bank
        before the marker and become live with it.
@@ -58,22 +59,25 @@ test is part of the test plan.
        move.
      - data corruption
      - Each entry carries a resource index that moves with it.
-     - Counters, meters and register cells are not built. The resource index
-       is carried and checked in the ``exact`` unit test.
+     - ``exact`` unit test (the resource index moves with the entry);
+       ``top_random_program`` (cuckoo moves under traffic to keys with
+       SALU, counter and meter state, all rows checked at the end).
    * - 7
      - A meter hit twice one clock apart refills twice from a stale
        last-update time.
      - data corruption
      - Forwarding of the last-update time into the refill step.
-     - Meters are not built. Test plan: meter unit bench at distances 1 to 3.
+     - ``meter`` unit bench (the same meter every clock and alternating
+       meters at every distance up to 7); ``top_counters_meters``.
    * - 8
      - Reading every register cell through the control port at the end of a
        test takes millions of clocks.
      - missed CI budget
      - Cells compared through the RAM models, touched cells also read through
        AXI4-Lite.
-     - Stateful cells are not built. The ``top_reads`` test reads every built
-       table kind through the control port.
+     - Every stateful top-level test compares all SALU, counter and meter
+       rows through the RAM models and reads the touched rows through
+       AXI4-Lite; ``top_reads`` reads every table kind.
    * - 9
      - Two ways of one-entry rows fill to about half before inserts fail.
      - missed capacity
@@ -103,12 +107,12 @@ test is part of the test plan.
        stage breaks the latency budget. A packet four clocks behind reads old
        tokens. A SALU indexed by action data is late too.
      - data corruption, missed latency target
-     - The meter outlasts its stage: its color merges into the packet two
-       clocks late through a side path, stage *k*\ +1 is the first to see it,
-       and forwarding covers the whole read-to-write distance. SALU, counter
-       and meter indices come only from the match result.
-     - Meters and SALUs are not built. The rule is in the specification.
-       Test plan: meter unit bench at every forwarding distance.
+     - SALU, counter and meter indices come only from the match result. The
+       meter fix was revised during design (row D-2): the meter finishes
+       inside its stage and forwarding covers its whole read-to-write
+       distance.
+     - ``meter`` and ``salu`` unit benches at every forwarding distance;
+       ``top_counters_meters``; ``top_salu_distances``.
    * - R2-2
      - After a reset of the block alone the TM pairs new headers with the
        payloads of lost ones, and can hold more credits than places.
@@ -137,15 +141,17 @@ test is part of the test plan.
      - data corruption
      - Meters use the meter time, the wrap-safe running maximum of the
        accepted timestamps, written by the ingress.
-     - ``ingress`` unit test (timestamps out of order and wrapping).
+     - ``ingress`` unit test (timestamps out of order and wrapping);
+       ``meter`` unit bench (elapsed time backwards and across the wrap);
+       ``top_counters_meters``.
    * - R2-6
      - A packet one clock behind a meter profile write uses the old rates and
        writes them back, losing the control write.
      - data corruption
      - Control writes forward the whole meter row, profile included, into the
        refill and the write-back.
-     - Meters are not built. The rule is in the specification. Test plan:
-       profile writes at every forwarding distance.
+     - ``meter`` unit bench (profile writes 1 to 6 clocks ahead of packets);
+       ``top_counters_meters`` (profile rewrites under traffic).
    * - D-1
      - Found during design. A read-and-clear takes the port of a one-port
        RAM, so its zero write waits for a free clock. Under unbroken traffic a
@@ -156,3 +162,31 @@ test is part of the test plan.
        stage forwards zero for the pending row until the write is done.
      - ``ingress`` unit test (idle clock); ``exact`` unit test (deferred
        clears beside other traffic); ``top_reads``.
+   * - D-2
+     - Found during design. A meter color merged two clocks after the stage's
+       output reaches stage *k*\ +1 after its action PHV is taken under the
+       action setting, and after it has left under the none setting, so the
+       rule "first seen by stage *k*\ +1" cannot hold in every setting.
+     - data corruption
+     - The meter finishes inside its stage: elapsed time at action clock 0,
+       refill products at clock 1, the token loop at clock 2 over
+       precomputed terms. The color is written into the stage's own output
+       like any other write of the stage.
+     - ``meter`` unit bench; ``top_counters_meters`` (color of every packet
+       checked).
+   * - D-3
+     - Found by the ternary unit bench. Chained entry writes in consecutive
+       clocks overflowed a one-deep buffer for the second action-field row,
+       and entry 2\ *p*\ +1 kept its old fields.
+     - data corruption
+     - Every control slot writes one action-field row; a reset row map
+       records which row each entry of a pair reads.
+     - ``ternary`` unit bench (back-to-back pair and entry writes).
+   * - D-4
+     - Found during design. A parser entry committed in one clock gives a
+       transition that compares in that clock the old match and the new
+       action row.
+     - data corruption
+     - The match fields are written one clock before the action fields.
+     - ``parser`` unit bench (an entry rewritten 300 times under
+       back-to-back traffic, every packet one whole version).

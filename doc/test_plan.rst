@@ -65,6 +65,50 @@ model's count. Programs are loaded through AXI4-Lite only.
        most 160
    * - ``top_cases``
      - the packet files in ``dv/tests/cases`` through the library program
+   * - ``top_ternary``
+     - ternary tables in eight stages with key lengths 0 to 40 bytes, chained
+       and unchained, overlapping entries (lowest index wins), invalid
+       entries, chained entries with one half matching, ``next_en``, kind 2,
+       entry and pair reads
+   * - ``top_ternary_commit``
+     - at least 200 ternary commits under full traffic through 12 stages,
+       chained and unchained, to entries that traffic hits; torn lookups and
+       the commit rate counted, any torn lookup or a rate below one per 64
+       clocks fails
+   * - ``top_gateway``
+     - every comparison kind with masks, constants, containers and valid
+       bits, all four outcomes, skips that would have written containers and
+       counters
+   * - ``top_dependencies``
+     - every pair of dependency settings, all-match, all-action, all-none,
+       mixed and random programs with random enabled subsets and next-table
+       paths; latency of every packet against the formula, the shortest and
+       longest printed
+   * - ``top_dep_refused``
+     - ``DEPENDENCY`` writes under traffic refused, the old settings still in
+       force, the same writes accepted at idle
+   * - ``top_salu_throughput``
+     - 20,000 back-to-back packets through 12 stages with all 24 SALUs on one
+       index every clock; stalls and bubbles counted, both must be zero
+   * - ``top_salu_distances``
+     - alternating index pairs at distances 1 to 4, same-row cells of mixed
+       widths, single and paired
+   * - ``top_salu_ctrl_race``
+     - control writes, reads and read-and-clears of a row that traffic
+       updates every clock
+   * - ``top_counters_meters``
+     - counters and meters in several stages under full traffic, blind and
+       aware, the color of every packet, counter read-and-clear with no count
+       lost or doubled
+   * - ``top_stateful_idle``
+     - stages that do not run (disabled, skipped, jumped over) change no row
+   * - ``top_random_program``
+     - random programs with every feature active, control operations of
+       every kind under traffic, TM and digest backpressure, four seeds
+
+Every stateful top-level test ends by comparing all SALU, counter and meter
+rows of every stage through the RAM models with the model, and by reading the
+rows that the model marks as touched through AXI4-Lite.
 
 Unit benches
 ============
@@ -87,10 +131,33 @@ Unit benches
    * - ``parser``
      - the parse graph of Ethernet, VLANs, MPLS, IPv4 with options, IPv6,
        TCP, UDP and a loop; every error; deep and shallow packets at every
-       spacing with exact latency and order
+       spacing with exact latency and order; an entry rewritten 300 times
+       under back-to-back traffic, every packet checked against one whole
+       version
    * - ``exact``
      - cuckoo inserts to 89 % fill, lookups during moves, stash in both banks
        across flips, reads and read-and-clear under traffic, initialization
+   * - ``ternary``
+     - all 256 indices, several matches (lowest valid wins), invalid entries,
+       key lengths 5, 20, 21 and 40 bytes, chained entries with one half
+       matching, entry and pair writes, reads and read-and-clears beside
+       lookups every clock
+   * - ``salu``
+     - every cell width single and paired, every comparator, condition,
+       update op and output, alternating rows at distances 1 to 5, the same
+       row every clock, control accesses 1 to 4 clocks from packet updates,
+       every row compared at the end
+   * - ``meter``
+     - RFC 2698 blind and aware at both bucket boundaries, the elapsed-time
+       limit and wrap, the same meter every clock and alternating meters up
+       to distance 7, profile writes, reads and read-and-clears 1 to 6 clocks
+       from packets
+   * - ``counter``
+     - the same pair every clock, alternating pairs, read-and-clear under
+       updates, 64-bit wrap
+   * - ``gateway``
+     - every comparison op, masks, constants and containers, selects above
+       223, valid bits, all 16 rows and four outcomes
    * - ``vliw``
      - every operation, width, operand source and predicate
    * - ``deparser``
@@ -107,34 +174,10 @@ Unit benches
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn
-with ``shuf`` across the units by ``dv/mutants/draw.py``. Each row names the
+``dv/mutants/mutants.tsv`` holds deliberate test bugs, one-line faults drawn
+with ``shuf`` across the units by ``dv/mutants/draw.py``: the first 30 over
+the units built first, and later draws added rows for each unit as it was
+built. Each row names the
 test that must catch it. ``make mutants`` applies each to a copy of the tree
 and runs that test. A build error or a wall-clock time-out is not a kill.
 Waived rows are in ``dv/mutants/waived.tsv`` with their reasons.
-
-Planned tests for features not built
-====================================
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - Planned test
-   * - ternary match
-     - one chained entry committed per 64 clocks under full traffic to entries
-       that traffic hits, every packet old or new; a chained entry with one
-       half matching; lowest valid index wins
-   * - stateful ALUs
-     - alternating index pairs at distances 1 to 3; every SALU on one index
-       every clock in the throughput test; a control write to a cell under
-       update; final cells equal to in-order updates
-   * - meters
-     - meter bench at every forwarding distance up to the read-to-write
-       distance; profile writes at every distance; out-of-order timestamps;
-       color seen first by the next stage
-   * - counters
-     - counter state after cuckoo moves follows the key
-   * - action and none dependencies
-     - latency per program and all-old-or-all-new checks under each setting
