@@ -25,20 +25,28 @@ header `sw/pzl_regs.h`.
   manager; headers that break the interface rules are flagged and still leave.
 - Parser of eight engines over a 256-entry parse TCAM, up to 16 extractions
   per transition, one packet per clock to 8 transitions and backpressure by
-  re-entry up to 16.
-- Twelve stages with a 2-way cuckoo exact-match table (2 x 2K rows x 2
-  entries, 4-entry stash per bank), keys of 16 to 128 bits, keyless tables,
-  next-table control, and a 224-slot VLIW action unit fed by a 4K x 256-bit
-  action-data RAM and 32 instructions.
+  re-entry up to 16. Entry commits are whole for every transition.
+- Twelve stages, each with:
+  - a 256 x 160-bit ternary block in flops with a two-clock priority encoder,
+    keys of 40 to 320 bits by chaining, and entry commits in stream order;
+  - a 2-way cuckoo exact-match table (2 x 2K rows x 2 entries, 4-entry stash
+    per bank), keys of 16 to 128 bits, exact with ternary on miss, keyless
+    tables;
+  - a gateway of four comparisons and a 16-row truth table, and next-table
+    control;
+  - a 224-slot VLIW action unit fed by a 4K x 256-bit action-data RAM and 32
+    instructions;
+  - two stateful ALUs of 16K x 32 bits with cells of 8 to 64 bits, single or
+    paired, 8K 64-bit counter pairs and 1K RFC 2698 meters, each doing one
+    read-modify-write per clock at any index with forwarding and no stall.
+- Match, action and none dependency between consecutive stages, with a
+  latency fixed by the program.
 - Double-banked stage configuration with flips that retarget a whole table.
 - Deparser with a 128-entry emit program and the metadata word; digests of 8
   types with a token-bucket limiter and a 16-record FIFO.
 - AXI4-Lite control port with indirect table access, posted writes, reads and
   read-and-clear in stream order, held writes, and a configuration ring.
 - Initialization of every RAM row after reset.
-
-The ternary block, gateway, stateful ALUs, counters, meters and the action and
-none dependency settings are specified but not built (see Known issues).
 
 ## Running
 
@@ -65,51 +73,70 @@ checker are in `tools/` (see `tools/README.rst`).
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Back-to-back headers, 12 stages executing | 20,000 with no bubble | 20,000 in 20,000 clocks, 0 stalls, 0 bubbles | `make test` (`top_throughput`) |
+| Back-to-back headers, 12 stages, all 24 SALUs on one index every clock | 20,000 with no bubble | 20,000 in 20,000 clocks, 0 stalls, 0 bubbles | `make test` (`top_salu_throughput`) |
 | Latency, deep parse, all stages match-dependent | constant, 160 or less | 156 for every packet | `make test` (`top_latency`) |
-| Latency, shallow parse | constant | 136 for every packet | `make test` (`top_l2l3`) |
-| Stage at 2.778 ns, slow corner | met | met with 60 ps by the layout estimate; 678,567 cells, 54,523 registers | `make synth` |
+| Latency over the programs of `top_dependencies` | constant per program, 160 or less | 48 (shallow, stages 1 to 11 none) to 156 (deep, all match), each equal to the formula for every packet | `make test` (`top_dependencies`) |
+| Ternary commits under full traffic, 12 stages | one per 64 clocks, no torn lookup | 368 commits (chained and unchained) at 13.1 clocks each on average and at most 49, 0 torn lookups in 4,845 packets | `make test` (`top_ternary_commit`) |
+| Stage at 2.778 ns, slow corner | met | met with 46 ps by the layout estimate; 1,482,559 cells, 151,945 registers | synthesis command of `make synth` for the stage, run alone (see below) |
 | Parser engine at 2.778 ns, slow corner | met | met with 8 ps by the layout estimate; 279,495 cells | `make synth` |
 | Parser entry store | met | met with 2 ps by the layout estimate; 377,354 cells | `make synth` |
 | Rest of the top (stages and parser units as black boxes) | met | met with 9 ps by the layout estimate; 1,060,132 cells | `make synth` |
-| Netlists equal to RTL | all | all four proved equal | `make synth` |
-| Mutants | 30 killed, at most 2 waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Mutants | every row killed, at most 2 waived | 54 rows: 49 killed, 5 waived as equivalent | `make mutants` |
 
 The synthesis margins are the synthesis tool's own estimate of the layout. The
-latest paths are the VLIW subtract and add in the stage, the lookahead select
-and compare in the parser engine, and the parser's last engine into its tail
-register in the rest of the top. The
-design has not been placed and routed, and no timing after layout exists.
+stage figure is from the stage's synthesis command of `make synth`, run on its
+own for the current RTL; `make synth` as a whole (all units, the rest of the
+top and the equivalence checks) has not been rerun since the ternary block,
+gateway, SALUs, counters and meters were added, and the parser and rest-of-top
+figures are from before that. The stage's latest path runs through SALU 1's
+forwarding select, cell extract, adder and predicate. The units were also
+synthesized alone: SALU met with 16 ps (netlist proved equal to the RTL),
+ternary block with 1 ps, counters with 24 ps and meters with 2 ps. The design
+has not been placed and routed, and no timing after layout exists.
 
 ## Known issues
 
-- Not built: the ternary block with its priority encoder and chaining, the
-  gateway, the stateful ALUs, counters and meters, and the action and none
-  dependency settings. Ternary lookups miss, and the predicate bits of the
-  gateway and SALUs read zero.
-- Not measurable until those are built: the throughput target with every
-  stateful ALU hitting one index every clock, and the target of one ternary
-  entry committed per 64 clocks under full traffic.
-- `make pnr` has not been run. `make coverage` and `make formal` are not in CI
-  and have not been run: the Verilator build of the top-level testbench takes
-  about 18 minutes, and `make coverage` builds each test apart; no formal
-  properties are written yet.
-- The top-level tests `l2l3`, `throughput`, `reset`, `flip`, `table_update`,
-  `deep_parse`, `reads`, `latency` and `short` have each passed once in a
-  Verilator build of the testbench (seed 1, built by hand with `-O0`); CI runs
-  the top-level tests in the team's simulator only.
+- More mutants are waived than the limit of two: M11, M30, M46, M52 and M54
+  are loop bounds moved one past the end of an array, which the simulator
+  ignores, so no test can see them. The reasons are in
+  `dv/mutants/waived.tsv`; M46, M52 and M54 are waived on that argument, not
+  on an equivalence proof (an equivalence run of each did not finish in the
+  time given to it).
+- `make synth` has not been rerun as a whole with the new stage units, so the
+  whole design has not been timed at once and the stage netlist has not been
+  proved equal to its RTL. The stage meets 2.778 ns by its own synthesis
+  estimate.
+- The SALU's one-clock loop holds, besides one add or compare and the select,
+  the cell extract shifter and the merge of the new cell into its row. It
+  meets the clock in synthesis, with little margin.
+- A control slot costs two header clocks, not one: the ingress reserves the
+  clock after a control request for a following request, and an isolated
+  command leaves that clock idle. One ternary commit per 64 clocks therefore
+  costs about 3 % of header clocks rather than 1.6 %.
+- `rtl/stage/pzl_stage.sv` is about 970 lines, above the house limit of about
+  600 lines of logic per file.
+- `make pnr` and `make formal` have not been run; no formal properties are
+  written yet. `make coverage` has not been run on the current design, and
+  the top-level tests run in CI in the team's simulator only.
 - In `make synth` the parser engine is synthesized and proved at its default
   parameter; engine 0, which applies no extractions, is proved only as part of
   the top at its pins.
-- Timing margins before layout are thin in the VLIW adder paths and the parser
-  engine, and the action-data RAM write data drives 30 macro pins from one
-  cell until the router buffers it.
-- The parser is large (about 2.5 million cells): every engine carries the
-  slice and the PHV, and the one-pass delay line is flops.
+- Timing margins before layout are thin in the VLIW adder paths, the SALU
+  loop, the ternary compare clock, the meter products and the parser engine,
+  and the action-data RAM write data drives 30 macro pins from one cell until
+  the router buffers it.
+- The parser is large (about 2.5 million cells), and a stage is about 1.5
+  million cells, a third of them in the ternary block and the VLIW operand
+  selects.
 - The top-level scoreboard checks digests as an in-order subsequence and by
   their counters; which records the limiter drops is checked clock by clock
   only in the digest unit bench.
 - A ring transaction has no time-out; the ring is a closed loop of registers,
   so one cannot be lost short of a fault.
 - Not exercised: the `REFUSED` counter at saturation, credit overflow at the
-  top level, a refused `DEPENDENCY` write at the top level, and parser entry
-  writes under traffic at the top level.
+  top level, parser entry and emit entry writes under traffic at the top
+  level (the parser bench covers entry commits under traffic), and reset in
+  mid-traffic with every feature on.
+- `top_random_program` reaches into members of the model class and the
+  driver's shadow tables directly; it does not change parser, emit or digest
+  registers under traffic, whose order the specification leaves free.
