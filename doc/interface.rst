@@ -858,10 +858,72 @@ The slave has one read and one write in flight. A write is taken when both its
 address and its data have arrived, and the slave can take a new write every
 second clock. ``wstrb`` other than ``4'hF`` writes nothing and answers SLVERR.
 Reads and writes of addresses that no register answers, and writes to
-read-only registers, answer SLVERR and change nothing. Address bits 1:0 are
-ignored. Write-only registers read as zero with OKAY. Register bits that are
+read-only registers, answer SLVERR and change nothing. These answers, and a
+``wstrb`` other than ``4'hF``, set ``ERR_STATUS.bad_access`` and count in
+``BAD_ACCESS``. Address bits 1:0 are ignored. Write-only registers read as zero with OKAY. Register bits that are
 not listed read as zero and ignore writes. Reads and writes are
 independent, and a read is answered while a write is held.
+
+Error handling
+--------------
+
+Every error sets its bit in ``ERR_STATUS`` and, except the digest drops that
+the digest unit counts, adds one to its own counter. The table below gives each
+error's cause and answer. A bit stays set until software writes a one to it,
+and an error raised in the clock of that write stays set. ``o_irq`` is high
+while any bit set in ``ERR_STATUS`` is also set in ``IRQ_EN``. The counters
+are 16 bits wide, saturate at 65,535 and are cleared only by reset and by
+``ERR_CLEAR``. Clearing a status bit leaves its counter alone. A counter
+cleared in the clock of one of its errors holds that error (it reads 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 46 18 14
+
+   * - Bit
+     - Name
+     - Cause
+     - Answer
+     - Counter
+   * - 0
+     - ``refused``
+     - a change of parse depth or dependency while slots are in flight
+     - SLVERR, nothing changes
+     - ``REFUSED``
+   * - 1
+     - ``unclaimed``
+     - a write, read or read-and-clear slot that no unit executes, such as an
+       address beyond a table's size
+     - OKAY (posted); a read returns zero data
+     - ``UNCLAIMED``
+   * - 2
+     - ``credit_overflow``
+     - a credit returned while 4,095 are held
+     - credit dropped
+     - ``CREDIT_OVF``
+   * - 3
+     - ``bad_hdr``
+     - a header that breaks the interface rules
+     - header passed through unparsed
+     - ``BAD_HDR``
+   * - 4
+     - ``digest_drop``
+     - a digest record dropped by the limiter or at a full FIFO
+     - record dropped
+     - ``DROP_TOKEN``, ``DROP_FULL`` (digest unit)
+   * - 5
+     - ``bad_cmd``
+     - a write of ``CMD`` whose op, table or stage is not listed
+     - SLVERR, no slot is sent
+     - ``BAD_CMD``
+   * - 6
+     - ``bad_access``
+     - an access to an address that no register answers, a write to a
+       read-only register, or ``wstrb`` other than ``4'hF``
+     - SLVERR, nothing changes
+     - ``BAD_ACCESS``
+
+A read and a write answered SLVERR in the same clock count two.
 
 Global registers (``0x00000``):
 
@@ -889,11 +951,11 @@ Global registers (``0x00000``):
      - ``ERR_STATUS``
      - W1C
      - [0] refused, [1] unclaimed command, [2] credit overflow, [3] bad header,
-       [4] digest drop, [5] bad command
+       [4] digest drop, [5] bad command, [6] bad access
    * - 0x010
      - ``IRQ_EN``
      - RW
-     - [5:0] interrupt enable per ``ERR_STATUS`` bit
+     - [6:0] interrupt enable per ``ERR_STATUS`` bit
    * - 0x014
      - ``REFUSED``
      - RO
@@ -914,6 +976,31 @@ Global registers (``0x00000``):
      - ``PKT_OUT``
      - RO
      - packets sent to the TM, wrapping
+   * - 0x028
+     - ``UNCLAIMED``
+     - RO
+     - [15:0] unclaimed control slots, saturating
+   * - 0x02C
+     - ``CREDIT_OVF``
+     - RO
+     - [15:0] credits returned beyond the maximum, saturating
+   * - 0x030
+     - ``BAD_HDR``
+     - RO
+     - [15:0] headers flagged as breaking the interface rules, saturating
+   * - 0x034
+     - ``BAD_CMD``
+     - RO
+     - [15:0] commands answered SLVERR, saturating
+   * - 0x038
+     - ``BAD_ACCESS``
+     - RO
+     - [15:0] accesses answered SLVERR for their address, access or strobes,
+       saturating
+   * - 0x03C
+     - ``ERR_CLEAR``
+     - WO
+     - [6:0] a one clears the counter of that ``ERR_STATUS`` bit
    * - 0x100
      - ``CMD``
      - RW
