@@ -871,8 +871,8 @@ Every error sets its bit in ``ERR_STATUS`` and, except the digest drops that
 the digest unit counts, adds one to its own counter. The table below gives each
 error's cause and answer. A bit stays set until software writes a one to it,
 and an error raised in the clock of that write stays set. ``o_irq`` is high
-while any bit set in ``ERR_STATUS`` is also set in ``IRQ_EN``. The counters
-are 16 bits wide, saturate at 65,535 and are cleared only by reset and by
+while any bit set in ``ERR_STATUS`` is also set in ``IRQ_EN``. The global
+block's counters are 16 bits wide, saturate at 65,535 and are cleared only by reset and by
 ``ERR_CLEAR``. Clearing a status bit leaves its counter alone. A counter
 cleared in the clock of one of its errors holds that error (it reads 1).
 
@@ -923,7 +923,10 @@ cleared in the clock of one of its errors holds that error (it reads 1).
      - SLVERR, nothing changes
      - ``BAD_ACCESS``
 
-A read and a write answered SLVERR in the same clock count two.
+A read and a write answered SLVERR in the same clock count two. A write with
+``wstrb`` other than ``4'hF`` is a bad access whatever its address and data. It
+is answered at once, even to ``CMD`` while a command is busy, and is never
+refused or counted as a bad command.
 
 Global registers (``0x00000``):
 
@@ -1000,7 +1003,8 @@ Global registers (``0x00000``):
    * - 0x03C
      - ``ERR_CLEAR``
      - WO
-     - [6:0] a one clears the counter of that ``ERR_STATUS`` bit
+     - [6:0] a one clears the counter of that ``ERR_STATUS`` bit; bit 4 has
+       no counter here and is ignored
    * - 0x100
      - ``CMD``
      - RW

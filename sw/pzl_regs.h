@@ -22,6 +22,12 @@
 #define PZL_IN_FLIGHT 0x01Cu
 #define PZL_PKT_IN 0x020u
 #define PZL_PKT_OUT 0x024u
+#define PZL_UNCLAIMED 0x028u
+#define PZL_CREDIT_OVF 0x02Cu
+#define PZL_BAD_HDR 0x030u
+#define PZL_BAD_CMD 0x034u
+#define PZL_BAD_ACCESS 0x038u
+#define PZL_ERR_CLEAR 0x03Cu
 #define PZL_CMD 0x100u
 #define PZL_CMD_ADDR 0x104u
 #define PZL_CMD_STATUS 0x108u
@@ -45,6 +51,11 @@
 #define PZL_ERR_BAD_HDR (1u << 3)
 #define PZL_ERR_DIGEST_DROP (1u << 4)
 #define PZL_ERR_BAD_CMD (1u << 5)
+#define PZL_ERR_BAD_ACCESS (1u << 6)
+#define PZL_ERR_ALL 0x7Fu
+
+/* saturation value of the error counters */
+#define PZL_ERR_COUNT_MAX 0xFFFFu
 
 #define PZL_CMD_STATUS_BUSY (1u << 0)
 #define PZL_CMD_STATUS_UNCLAIMED (1u << 1)

@@ -75,6 +75,18 @@ module pzl_csr_regs
   localparam logic [UNIT_W-1:0] DIGEST_UNIT = DIGEST_BASE[19:12];
   localparam logic [3:0] STAGE_REGION = STAGE_BASE[19:16];
   localparam logic [OFFSET_W-1:0] STAGING_END = REG_STAGING + OFFSET_W'(STAGING_WORDS * 4);
+  localparam int unsigned COUNTERS = 6;
+  localparam int unsigned INCR_W = 2;
+
+  // error counters, one per ERR_STATUS bit but the digest drop
+  typedef enum logic [2:0] {
+    CNT_REFUSED,
+    CNT_UNCLAIMED,
+    CNT_CREDIT_OVF,
+    CNT_BAD_HDR,
+    CNT_BAD_CMD,
+    CNT_BAD_ACCESS
+  } counter_e;
 
   // address decode
   typedef struct packed {
@@ -102,41 +114,47 @@ module pzl_csr_regs
   endfunction
 
   // global registers
-  logic                   enable_r;
-  logic                   deep_r;
-  logic    [         3:0] first_table_r;
-  logic    [ERR_BITS-1:0] err_r;
-  logic    [ERR_BITS-1:0] err_set;
-  logic    [ERR_BITS-1:0] err_clear;
-  logic    [ERR_BITS-1:0] irq_en_r;
-  logic    [ COUNT_W-1:0] refused_r;
-  logic    [ COUNT_W-1:0] in_flight_r;
-  logic    [        31:0] pkt_in_r;
-  logic    [        31:0] pkt_out_r;
-  logic                   idle;
+  logic                                enable_r;
+  logic                                deep_r;
+  logic    [         3:0]              first_table_r;
+  logic    [ERR_BITS-1:0]              err_r;
+  logic    [ERR_BITS-1:0]              err_set;
+  logic    [ERR_BITS-1:0]              err_clear;
+  logic    [ERR_BITS-1:0]              irq_en_r;
+  logic    [COUNTERS-1:0][COUNT_W-1:0] count_r;
+  logic    [COUNTERS-1:0][  COUNT_W:0] count_sum;
+  logic    [COUNTERS-1:0][COUNT_W-1:0] count_nxt;
+  logic    [COUNTERS-1:0][ INCR_W-1:0] count_incr;
+  logic    [COUNTERS-1:0]              count_clear;
+  logic    [ COUNT_W-1:0]              in_flight_r;
+  logic    [        31:0]              pkt_in_r;
+  logic    [        31:0]              pkt_out_r;
+  logic                                idle;
 
   // write path
-  decode_t                wr_dec;
-  logic                   wr_ring_started_r;
-  logic                   ctrl_we;
-  logic                   irq_en_we;
-  logic                   refused;
-  logic                   bad_cmd;
-  logic                   cmd_hold;
-  logic                   flip_hold;
-  logic                   cmd_ok;
-  logic    [         2:0] cmd_op;
-  logic    [         3:0] cmd_table;
-  logic    [         3:0] cmd_stage;
+  decode_t                             wr_dec;
+  logic                                wr_ring_started_r;
+  logic                                ctrl_we;
+  logic                                irq_en_we;
+  logic                                refused;
+  logic                                bad_cmd;
+  logic                                wr_bad_access;
+  logic                                cmd_hold;
+  logic                                flip_hold;
+  logic                                cmd_ok;
+  logic    [         2:0]              cmd_op;
+  logic    [         3:0]              cmd_table;
+  logic    [         3:0]              cmd_stage;
 
   // read path
   // the stage fields of the read decode are unused, because reads are never held
   /* verilator lint_off UNUSEDSIGNAL */
-  decode_t                rd_dec;
+  decode_t                             rd_dec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   rd_ring_started_r;
-  logic    [        31:0] global_rdata;
-  logic                   global_rd_ok;
+  logic                                rd_ring_started_r;
+  logic    [        31:0]              global_rdata;
+  logic                                global_rd_ok;
+  logic                                rd_bad_access;
 
   assign idle = (in_flight_r == '0) && !i_hdr_ready && !i_ctrl_req_valid;
 
@@ -166,15 +184,19 @@ module pzl_csr_regs
     ctrl_we = 1'b0;
     irq_en_we = 1'b0;
     err_clear = '0;
+    count_clear = '0;
     refused = 1'b0;
     bad_cmd = 1'b0;
+    wr_bad_access = 1'b0;
     if (i_wr_valid) begin
       if (wr_ring_started_r) begin
         o_wr_done = i_ring_wr_done;
         o_wr_resp = i_ring_ack ? RESP_OKAY : RESP_SLVERR;
+        wr_bad_access = i_ring_wr_done && !i_ring_ack;
       end else if (i_wr_strb != 4'hF) begin
         o_wr_done = 1'b1;
         o_wr_resp = RESP_SLVERR;
+        wr_bad_access = 1'b1;
       end else if (wr_dec.global_reg) begin
         o_wr_done = 1'b1;
         unique case (wr_dec.offset)
@@ -188,6 +210,14 @@ module pzl_csr_regs
           end
           REG_ERR_STATUS: err_clear = i_wr_data[ERR_BITS-1:0];
           REG_IRQ_EN: irq_en_we = 1'b1;
+          REG_ERR_CLEAR: begin
+            count_clear[CNT_REFUSED] = i_wr_data[ERR_REFUSED_BIT];
+            count_clear[CNT_UNCLAIMED] = i_wr_data[ERR_UNCLAIMED_BIT];
+            count_clear[CNT_CREDIT_OVF] = i_wr_data[ERR_CREDIT_OVF_BIT];
+            count_clear[CNT_BAD_HDR] = i_wr_data[ERR_BAD_HDR_BIT];
+            count_clear[CNT_BAD_CMD] = i_wr_data[ERR_BAD_CMD_BIT];
+            count_clear[CNT_BAD_ACCESS] = i_wr_data[ERR_BAD_ACCESS_BIT];
+          end
           REG_CMD: begin
             if (cmd_hold) begin
               o_wr_done = 1'b0;
@@ -208,6 +238,7 @@ module pzl_csr_regs
               o_staging_we = !cmd_hold;
             end else begin
               o_wr_resp = RESP_SLVERR;
+              wr_bad_access = 1'b1;
             end
           end
         endcase
@@ -222,6 +253,7 @@ module pzl_csr_regs
       end else begin
         o_wr_done = 1'b1;
         o_wr_resp = RESP_SLVERR;
+        wr_bad_access = 1'b1;
       end
     end
   end
@@ -248,11 +280,17 @@ module pzl_csr_regs
       end
       REG_ERR_STATUS: global_rdata[ERR_BITS-1:0] = err_r;
       REG_IRQ_EN: global_rdata[ERR_BITS-1:0] = irq_en_r;
-      REG_REFUSED: global_rdata[COUNT_W-1:0] = refused_r;
+      REG_REFUSED: global_rdata[COUNT_W-1:0] = count_r[CNT_REFUSED];
       REG_CREDITS: global_rdata[CREDIT_W-1:0] = i_credits;
       REG_IN_FLIGHT: global_rdata[COUNT_W-1:0] = in_flight_r;
       REG_PKT_IN: global_rdata = pkt_in_r;
       REG_PKT_OUT: global_rdata = pkt_out_r;
+      REG_UNCLAIMED: global_rdata[COUNT_W-1:0] = count_r[CNT_UNCLAIMED];
+      REG_CREDIT_OVF: global_rdata[COUNT_W-1:0] = count_r[CNT_CREDIT_OVF];
+      REG_BAD_HDR: global_rdata[COUNT_W-1:0] = count_r[CNT_BAD_HDR];
+      REG_BAD_CMD: global_rdata[COUNT_W-1:0] = count_r[CNT_BAD_CMD];
+      REG_BAD_ACCESS: global_rdata[COUNT_W-1:0] = count_r[CNT_BAD_ACCESS];
+      REG_ERR_CLEAR: global_rdata = '0;
       REG_CMD: global_rdata = i_cmd;
       REG_CMD_ADDR: global_rdata[CTRL_ADDR_W-1:0] = i_cmd_addr;
       REG_CMD_STATUS: global_rdata[1:0] = {i_cmd_unclaimed, i_cmd_busy};
@@ -271,20 +309,24 @@ module pzl_csr_regs
     o_rd_data = '0;
     o_rd_resp = RESP_OKAY;
     o_ring_rd_req = 1'b0;
+    rd_bad_access = 1'b0;
     if (i_rd_valid) begin
       if (rd_ring_started_r) begin
         o_rd_done = i_ring_rd_done;
         o_rd_data = i_ring_ack ? i_ring_data : '0;
         o_rd_resp = i_ring_ack ? RESP_OKAY : RESP_SLVERR;
+        rd_bad_access = i_ring_rd_done && !i_ring_ack;
       end else if (rd_dec.global_reg) begin
         o_rd_done = 1'b1;
         o_rd_data = global_rd_ok ? global_rdata : '0;
         o_rd_resp = global_rd_ok ? RESP_OKAY : RESP_SLVERR;
+        rd_bad_access = !global_rd_ok;
       end else if (rd_dec.ring) begin
         o_ring_rd_req = 1'b1;
       end else begin
         o_rd_done = 1'b1;
         o_rd_resp = RESP_SLVERR;
+        rd_bad_access = 1'b1;
       end
     end
   end
@@ -317,6 +359,26 @@ module pzl_csr_regs
     err_set[ERR_BAD_HDR_BIT] = i_bad_hdr;
     err_set[ERR_DIGEST_DROP_BIT] = i_digest_drop;
     err_set[ERR_BAD_CMD_BIT] = bad_cmd;
+    err_set[ERR_BAD_ACCESS_BIT] = wr_bad_access || rd_bad_access;
+  end
+
+  // a read and a write answered together count two
+  always_comb begin
+    count_incr = '0;
+    count_incr[CNT_REFUSED] = INCR_W'(refused);
+    count_incr[CNT_UNCLAIMED] = INCR_W'(i_err_unclaimed);
+    count_incr[CNT_CREDIT_OVF] = INCR_W'(i_credit_overflow);
+    count_incr[CNT_BAD_HDR] = INCR_W'(i_bad_hdr);
+    count_incr[CNT_BAD_CMD] = INCR_W'(bad_cmd);
+    count_incr[CNT_BAD_ACCESS] = INCR_W'(wr_bad_access) + INCR_W'(rd_bad_access);
+  end
+
+  // saturating counts, a clear keeps the errors of its own clock
+  always_comb begin
+    for (int c = 0; c < COUNTERS; c++) begin
+      count_sum[c] = (count_clear[c] ? '0 : {1'b0, count_r[c]}) + (COUNT_W + 1)'(count_incr[c]);
+      count_nxt[c] = count_sum[c][COUNT_W] ? '1 : count_sum[c][COUNT_W-1:0];
+    end
   end
 
   // settings and counters
@@ -327,7 +389,7 @@ module pzl_csr_regs
       first_table_r <= '0;
       irq_en_r      <= '0;
       err_r         <= '0;
-      refused_r     <= '0;
+      count_r       <= '0;
       in_flight_r   <= '0;
       pkt_in_r      <= '0;
       pkt_out_r     <= '0;
@@ -340,10 +402,8 @@ module pzl_csr_regs
       if (irq_en_we) begin
         irq_en_r <= i_wr_data[ERR_BITS-1:0];
       end
-      err_r <= (err_r & ~err_clear) | err_set;
-      if (refused && (refused_r != '1)) begin
-        refused_r <= refused_r + 1'b1;
-      end
+      err_r       <= (err_r & ~err_clear) | err_set;
+      count_r     <= count_nxt;
       in_flight_r <= in_flight_r + COUNT_W'(i_slot_admit) - COUNT_W'(i_slot_retired);
       pkt_in_r    <= pkt_in_r + 32'(i_pkt_in);
       pkt_out_r   <= pkt_out_r + 32'(i_pkt_out);
@@ -374,6 +434,65 @@ module pzl_csr_regs
   a_deep_stable_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_flight_r != '0) |=> $stable(deep_r))
   else $error("pzl_csr_regs: parse depth changed with slots in flight");
+
+  // error answers and their counts
+  a_write_error_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid && o_wr_done && (o_wr_resp == RESP_SLVERR) |->
+      $onehot(
+      {refused, bad_cmd, wr_bad_access}
+  ))
+  else $error("pzl_csr_regs: write error answered without exactly one cause");
+
+  a_write_error_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refused || bad_cmd || wr_bad_access |->
+      i_wr_valid && o_wr_done && (o_wr_resp == RESP_SLVERR))
+  else $error("pzl_csr_regs: write error counted without an SLVERR answer");
+
+  a_read_error_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_valid && o_rd_done && (o_rd_resp == RESP_SLVERR) |-> rd_bad_access)
+  else $error("pzl_csr_regs: read error answered without bad_access");
+
+  a_read_error_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_bad_access |-> i_rd_valid && o_rd_done && (o_rd_resp == RESP_SLVERR))
+  else $error("pzl_csr_regs: read error counted without an SLVERR answer");
+
+  for (genvar b = 0; b < ERR_BITS; b++) begin : g_err_checks
+    a_error_sets_status :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) err_set[b] |=> err_r[b])
+    else $error("pzl_csr_regs: error %0d raised without its status bit", b);
+  end
+
+  for (genvar c = 0; c < COUNTERS; c++) begin : g_count_checks
+    a_count_saturates :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (count_r[c] == '1) && !count_clear[c] |=> (count_r[c] == '1))
+    else $error("pzl_csr_regs: counter %0d left saturation", c);
+
+    a_count_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !count_clear[c] |=> (count_r[c] >= $past(
+        count_r[c]
+    )))
+    else $error("pzl_csr_regs: counter %0d wrapped", c);
+
+    a_count_needs_error :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (count_incr[c] == '0) && !count_clear[c] |=> $stable(
+        count_r[c]
+    ))
+    else $error("pzl_csr_regs: counter %0d moved without an error", c);
+
+    a_clear_keeps_errors :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        count_clear[c] |=> (count_r[c] == COUNT_W'($past(
+        count_incr[c]
+    ))))
+    else $error("pzl_csr_regs: counter %0d lost an error of its clear clock", c);
+  end
 `endif
 
 endmodule

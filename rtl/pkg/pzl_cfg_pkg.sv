@@ -23,6 +23,12 @@ package pzl_cfg_pkg;
   localparam logic [11:0] REG_IN_FLIGHT = 12'h01C;
   localparam logic [11:0] REG_PKT_IN = 12'h020;
   localparam logic [11:0] REG_PKT_OUT = 12'h024;
+  localparam logic [11:0] REG_UNCLAIMED = 12'h028;
+  localparam logic [11:0] REG_CREDIT_OVF = 12'h02C;
+  localparam logic [11:0] REG_BAD_HDR = 12'h030;
+  localparam logic [11:0] REG_BAD_CMD = 12'h034;
+  localparam logic [11:0] REG_BAD_ACCESS = 12'h038;
+  localparam logic [11:0] REG_ERR_CLEAR = 12'h03C;
   localparam logic [11:0] REG_CMD = 12'h100;
   localparam logic [11:0] REG_CMD_ADDR = 12'h104;
   localparam logic [11:0] REG_CMD_STATUS = 12'h108;
@@ -48,7 +54,8 @@ package pzl_cfg_pkg;
   localparam int unsigned ERR_BAD_HDR_BIT = 3;
   localparam int unsigned ERR_DIGEST_DROP_BIT = 4;
   localparam int unsigned ERR_BAD_CMD_BIT = 5;
-  localparam int unsigned ERR_BITS = 6;
+  localparam int unsigned ERR_BAD_ACCESS_BIT = 6;
+  localparam int unsigned ERR_BITS = 7;
 
   // REG_CMD fields
   localparam int unsigned CMD_OP_LSB = 0;

@@ -4,14 +4,14 @@ module pzl_csr_tb;
   import pzl_phv_pkg::*;
   import pzl_cfg_pkg::*;
 
-  localparam int unsigned PLANNED_CHECKS = 1100;
-  localparam int unsigned WATCHDOG_CYCLES = 120000;
+  localparam int unsigned PLANNED_CHECKS = 2100;
+  localparam int unsigned WATCHDOG_CYCLES = 600000;
   localparam int unsigned RING_DELAY = 16;
   localparam int unsigned RET_DELAY = 30;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [3:0] STRB_ALL = 4'hF;
-  localparam logic [19:0] REG_RO_LIST[8] = '{
+  localparam logic [19:0] REG_RO_LIST[13] = '{
       20'(REG_ID),
       20'(REG_STATUS),
       20'(REG_REFUSED),
@@ -19,13 +19,19 @@ module pzl_csr_tb;
       20'(REG_IN_FLIGHT),
       20'(REG_PKT_IN),
       20'(REG_PKT_OUT),
+      20'(REG_UNCLAIMED),
+      20'(REG_CREDIT_OVF),
+      20'(REG_BAD_HDR),
+      20'(REG_BAD_CMD),
+      20'(REG_BAD_ACCESS),
       20'(REG_CMD_STATUS)
   };
+  localparam int unsigned COUNT_MAX = 65535;
   localparam logic [19:0] UNMAPPED_LIST[9] = '{
-      20'h00028,
+      20'h00040,
       20'h000FC,
       20'h00300,
-      20'h0002B,
+      20'h00043,
       20'h00FFC,
       20'h11000,
       20'h2C000,
@@ -182,6 +188,102 @@ module pzl_csr_tb;
     return r;
   endfunction
 
+  // error status and counters expected from the register map
+  logic        [31:0] err_model;
+  int unsigned        count_model      [ERR_BITS];
+  logic        [31:0] irq_en_model;
+  int unsigned        unclaimed_inject;
+
+  function automatic bit has_counter(int unsigned b);
+    return b != ERR_DIGEST_DROP_BIT;
+  endfunction
+
+  function automatic logic [19:0] counter_addr(int unsigned b);
+    unique case (b)
+      ERR_REFUSED_BIT: return 20'(REG_REFUSED);
+      ERR_UNCLAIMED_BIT: return 20'(REG_UNCLAIMED);
+      ERR_CREDIT_OVF_BIT: return 20'(REG_CREDIT_OVF);
+      ERR_BAD_HDR_BIT: return 20'(REG_BAD_HDR);
+      ERR_BAD_CMD_BIT: return 20'(REG_BAD_CMD);
+      default: return 20'(REG_BAD_ACCESS);
+    endcase
+  endfunction
+
+  function automatic void count_error(int unsigned b, int unsigned n);
+    err_model[b] = 1'b1;
+    if (has_counter(b)) begin
+      count_model[b] = (count_model[b] + n > COUNT_MAX) ? COUNT_MAX : count_model[b] + n;
+    end
+  endfunction
+
+  function automatic bit staging_offset(logic [11:0] offset);
+    return (offset >= REG_STAGING) && (offset < REG_STAGING + 12'(4 * STAGING_WORDS));
+  endfunction
+
+  function automatic bit ring_acks(logic [19:0] addr, bit write);
+    return ring_mapped(addr) && !(write && addr[19:16] == 4'h2 && addr[11:0] == SREG_STATUS);
+  endfunction
+
+  // accesses answered SLVERR for their address or strobes
+  function automatic bit bad_write(logic [19:0] byte_addr, logic [3:0] strb);
+    logic [19:0] addr;
+    logic [11:0] offset;
+    addr   = {byte_addr[19:2], 2'b00};
+    offset = addr[11:0];
+    if (strb != STRB_ALL) return 1'b1;
+    if (addr[19:12] != 8'h00) return !ring_acks(addr, 1'b1);
+    if (staging_offset(offset)) return 1'b0;
+    if (offset inside {REG_CTRL, REG_ERR_STATUS, REG_IRQ_EN, REG_ERR_CLEAR}) return 1'b0;
+    return !(offset inside {REG_CMD, REG_CMD_ADDR});
+  endfunction
+
+  function automatic bit bad_read(logic [19:0] byte_addr);
+    logic [19:0] addr;
+    logic [11:0] offset;
+    addr   = {byte_addr[19:2], 2'b00};
+    offset = addr[11:0];
+    if (addr[19:12] != 8'h00) return !ring_acks(addr, 1'b0);
+    if (staging_offset(offset)) return 1'b0;
+    return !((offset <= REG_ERR_CLEAR) || (offset inside {REG_CMD, REG_CMD_ADDR, REG_CMD_STATUS}));
+  endfunction
+
+  function automatic bit cmd_listed(logic [31:0] data);
+    logic [2:0] op;
+    op = data[CMD_OP_LSB+:3];
+    if (op == 3'(OP_FLIP)) return 1'b1;
+    return (op inside {3'(OP_WRITE), 3'(OP_READ), 3'(OP_READ_CLEAR)}) &&
+        (data[CMD_TABLE_LSB+:4] <= 4'(TBL_METER)) && (32'(data[CMD_STAGE_LSB+:4]) < NUM_STAGES);
+  endfunction
+
+  // errors of a completed write or read, refused writes aside
+  function automatic void write_answered(logic [19:0] addr, logic [31:0] data, logic [3:0] strb);
+    if (bad_write(addr, strb)) begin
+      count_error(ERR_BAD_ACCESS_BIT, 1);
+    end else if ({addr[19:2], 2'b00} == 20'(REG_CMD) && !cmd_listed(data)) begin
+      count_error(ERR_BAD_CMD_BIT, 1);
+    end
+  endfunction
+
+  function automatic void read_answered(logic [19:0] addr);
+    if (bad_read(addr)) count_error(ERR_BAD_ACCESS_BIT, 1);
+  endfunction
+
+  // errors raised on the status inputs and by slots that no unit claimed
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_model = '0;
+      foreach (count_model[b]) count_model[b] = 0;
+    end else begin
+      if (credit_overflow) count_error(ERR_CREDIT_OVF_BIT, 1);
+      if (bad_hdr) count_error(ERR_BAD_HDR_BIT, 1);
+      if (digest_drop) count_error(ERR_DIGEST_DROP_BIT, 1);
+      if (ctrl_ret_valid && !ctrl_ret.ctrl.claimed &&
+          (ctrl_ret.ctrl.op inside {OP_WRITE, OP_READ, OP_READ_CLEAR})) begin
+        count_error(ERR_UNCLAIMED_BIT, 1);
+      end
+    end
+  end
+
   // ingress and deparser side
   typedef struct {
     slot_kind_e kind;
@@ -234,6 +336,7 @@ module pzl_csr_tb;
     slot_admit = 1'b0;
     slot_retired = 1'b0;
     init_taken = 0;
+    unclaimed_inject = 0;
   endtask
 
   always @(negedge clk) begin
@@ -286,6 +389,13 @@ module pzl_csr_tb;
             (flight_line[RET_DELAY-1].kind == SLOT_FLIP);
         ctrl_ret = flight_line[RET_DELAY-1].req;
         if (ctrl_ret_valid && ctrl_ret.ctrl.op != OP_INIT) ret_cycle.push_back(cycle);
+        // returns of posted writes that no unit claimed, in free return clocks
+        if (!ctrl_ret_valid && unclaimed_inject > 0) begin
+          ctrl_ret_valid = 1'b1;
+          ctrl_ret = '0;
+          ctrl_ret.ctrl.op = OP_WRITE;
+          unclaimed_inject--;
+        end
         for (int i = RET_DELAY - 1; i > 0; i--) flight_line[i] = flight_line[i-1];
         flight_line[0] = enter;
       end
@@ -337,6 +447,7 @@ module pzl_csr_tb;
       end
     end
     resp = bresp;
+    write_answered(addr, data, strb);
     @(posedge clk);
   endtask
 
@@ -369,6 +480,7 @@ module pzl_csr_tb;
     end
     data = rdata;
     resp = rresp;
+    read_answered(addr);
     @(posedge clk);
   endtask
 
@@ -414,6 +526,7 @@ module pzl_csr_tb;
       #1;
     end
     resp = bresp;
+    write_answered(addr, data, STRB_ALL);
     @(posedge clk);
   endtask
 
@@ -446,9 +559,203 @@ module pzl_csr_tb;
     repeat (n) @(negedge clk);
   endtask
 
+  // error status, every counter and the interrupt against the model
+  task automatic check_errors(input string what);
+    rd(REG_ERR_STATUS, err_model, OKAY, {what, ", ERR_STATUS"});
+    for (int b = 0; b < ERR_BITS; b++) begin
+      if (has_counter(b)) begin
+        rd(counter_addr(b), 32'(count_model[b]), OKAY, $sformatf("%s, counter of bit %0d", what, b
+           ));
+      end
+    end
+    @(negedge clk);
+    check(irq == (|(err_model & irq_en_model)), $sformatf(
+          "%s: irq %0b with ERR_STATUS 0x%02h and IRQ_EN 0x%02h", what, irq, err_model, irq_en_model
+          ));
+  endtask
+
+  task automatic set_irq_en(input logic [31:0] value);
+    wr(REG_IRQ_EN, value, OKAY, "IRQ_EN");
+    irq_en_model = value & 32'h7F;
+  endtask
+
+  // status inputs held high for n clocks
+  task automatic pulse_inputs(input logic [ERR_BITS-1:0] mask, input int unsigned n);
+    @(negedge clk);
+    credit_overflow = mask[ERR_CREDIT_OVF_BIT];
+    bad_hdr = mask[ERR_BAD_HDR_BIT];
+    digest_drop = mask[ERR_DIGEST_DROP_BIT];
+    repeat (n) @(negedge clk);
+    credit_overflow = 1'b0;
+    bad_hdr = 1'b0;
+    digest_drop = 1'b0;
+  endtask
+
+  task automatic inject_unclaimed(input int unsigned n);
+    @(negedge clk);
+    unclaimed_inject = n;
+    while (unclaimed_inject > 0) @(negedge clk);
+  endtask
+
+  // n errors of one kind through the register port or the status inputs
+  task automatic raise_error(input int unsigned b, input int unsigned n);
+    logic [1:0] wresp;
+    if (b == ERR_CREDIT_OVF_BIT || b == ERR_BAD_HDR_BIT || b == ERR_DIGEST_DROP_BIT) begin
+      pulse_inputs(ERR_BITS'(1) << b, n);
+      return;
+    end
+    for (int i = 0; i < n; i++) begin
+      unique case (b)
+        ERR_REFUSED_BIT: begin
+          hdr_ready = 1'b1;
+          wr(REG_CTRL, 32'(1) << CTRL_DEEP_BIT, SLVERR, "deep change while headers can enter");
+          hdr_ready = 1'b0;
+          count_error(ERR_REFUSED_BIT, 1);
+        end
+        ERR_UNCLAIMED_BIT: wr(REG_CMD, cmd_word(OP_WRITE, TBL_COUNTER, 7), OKAY, "unclaimed write");
+        ERR_BAD_CMD_BIT: wr(REG_CMD, cmd_word(OP_READ, 12, 0), SLVERR, "command table 12");
+        default: begin
+          unique case (i % 6)
+            0: rd(20'h00040, 32'h0, SLVERR, "read of an unmapped address");
+            1: wr(REG_BAD_ACCESS, 32'hFFFF_FFFF, SLVERR, "write to a read-only counter");
+            2: begin
+              axi_write(REG_CTRL, 32'h0000_00F3, 4'hE, wresp);
+              check(wresp == SLVERR, "partial wstrb answered OKAY");
+            end
+            3: wr(stage_addr(7, 12'hF00), 32'h1, SLVERR, "ring write nobody answers");
+            4: rd(stage_addr(7, 12'hF00), 32'h0, SLVERR, "ring read nobody answers");
+            default: wr(20'h50000, 32'h1, SLVERR, "write to a unit that does not exist");
+          endcase
+        end
+      endcase
+    end
+    if (b == ERR_UNCLAIMED_BIT) clocks(RET_DELAY + 5);
+  endtask
+
+  // a write and a read taken in one clock, with status pulses and an unclaimed return in that clock
+  task automatic together(input logic [19:0] waddr, input logic [31:0] wvalue,
+                          input logic [3:0] strb, input logic [19:0] raddr,
+                          input logic [ERR_BITS-1:0] events, output logic [1:0] wresp,
+                          output logic [1:0] rresp_seen);
+    bit wdone;
+    bit rdone;
+    @(negedge clk);
+    awaddr = waddr;
+    wdata = wvalue;
+    wstrb = strb;
+    awvalid = 1'b1;
+    wvalid = 1'b1;
+    araddr = raddr;
+    arvalid = 1'b1;
+    credit_overflow = events[ERR_CREDIT_OVF_BIT];
+    bad_hdr = events[ERR_BAD_HDR_BIT];
+    digest_drop = events[ERR_DIGEST_DROP_BIT];
+    if (events[ERR_UNCLAIMED_BIT]) unclaimed_inject = 1;
+    #1;
+    check(awready && wready && arready, "write and read not taken in one clock");
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    credit_overflow = 1'b0;
+    bad_hdr = 1'b0;
+    digest_drop = 1'b0;
+    #1;
+    check(unclaimed_inject == 0, "unclaimed return not in the clock of the write");
+    wdone = 1'b0;
+    rdone = 1'b0;
+    while (!(wdone && rdone)) begin
+      if (bvalid && bready && !wdone) begin
+        wresp = bresp;
+        wdone = 1'b1;
+      end
+      if (rvalid && rready && !rdone) begin
+        rresp_seen = rresp;
+        rdone = 1'b1;
+      end
+      if (!(wdone && rdone)) begin
+        @(negedge clk);
+        #1;
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  // back-to-back writes of one address, each expected to answer SLVERR
+  task automatic stream_writes(input logic [19:0] addr, input logic [31:0] data,
+                               input logic [3:0] strb, input int unsigned n, input bit refused);
+    int unsigned aw_sent;
+    int unsigned w_sent;
+    int unsigned answered;
+    int unsigned wrong;
+    aw_sent  = 0;
+    w_sent   = 0;
+    answered = 0;
+    wrong    = 0;
+    @(negedge clk);
+    awaddr  = addr;
+    wdata   = data;
+    wstrb   = strb;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    while (answered < n) begin
+      #1;
+      if (awvalid && awready) aw_sent++;
+      if (wvalid && wready) w_sent++;
+      if (bvalid && bready) begin
+        answered++;
+        if (bresp != SLVERR) wrong++;
+        if (refused) begin
+          count_error(ERR_REFUSED_BIT, 1);
+        end else begin
+          write_answered(addr, data, strb);
+        end
+      end
+      @(negedge clk);
+      if (aw_sent == n) awvalid = 1'b0;
+      if (w_sent == n) wvalid = 1'b0;
+    end
+    check(aw_sent == n && w_sent == n && wrong == 0, $sformatf(
+          "%0d writes of 0x%05h: %0d addresses, %0d data, %0d answered OKAY",
+          n,
+          addr,
+          aw_sent,
+          w_sent,
+          wrong
+          ));
+    aw_cycles.delete();
+    @(posedge clk);
+  endtask
+
+  // back-to-back reads of one address, each expected to answer SLVERR with zero data
+  task automatic stream_reads(input logic [19:0] addr, input int unsigned n);
+    int unsigned sent;
+    int unsigned answered;
+    int unsigned wrong;
+    sent = 0;
+    answered = 0;
+    wrong = 0;
+    check(bad_read(addr), "bench: streamed read of a mapped address");
+    @(negedge clk);
+    araddr  = addr;
+    arvalid = 1'b1;
+    while (answered < n) begin
+      #1;
+      if (arvalid && arready) sent++;
+      if (rvalid && rready) begin
+        answered++;
+        if (rresp != SLVERR || rdata != '0) wrong++;
+        read_answered(addr);
+      end
+      @(negedge clk);
+      if (sent == n) arvalid = 1'b0;
+    end
+    check(sent == n && wrong == 0, $sformatf(
+          "%0d reads of 0x%05h: %0d sent, %0d answered OKAY or with data", n, addr, sent, wrong));
+    @(posedge clk);
+  endtask
+
   // flat register value expected from the bench's own bookkeeping
-  logic [31:0] err_model;
-  int unsigned refused_model;
 
   function automatic logic [31:0] status_value(bit init, bit idle, bit busy, bit flip);
     return {28'h0, flip, busy, idle, init};
@@ -531,6 +838,7 @@ module pzl_csr_tb;
     pkt_admit_left = 0;
     hold_returns = 1'b0;
     init_done_cycle = 0;
+    irq_en_model = 32'h0;
     env_reset();
     clocks(5);
 
@@ -556,6 +864,9 @@ module pzl_csr_tb;
     section = "register access during init";
     rd(REG_ID, ID_VALUE, OKAY, "ID");
     rd(REG_STATUS, status_value(0, 0, 0, 0), OKAY, "STATUS during init");
+    rd(REG_IRQ_EN, 32'h0, OKAY, "IRQ_EN reset value");
+    check_errors("reset values");
+    rd(REG_ERR_CLEAR, 32'h0, OKAY, "ERR_CLEAR reads zero");
     wr(REG_IRQ_EN, 32'h3F, OKAY, "IRQ_EN");
     rd(REG_IRQ_EN, 32'h3F, OKAY, "IRQ_EN");
 
@@ -660,6 +971,16 @@ module pzl_csr_tb;
     wait_held();
     check(held_resp == OKAY, "ring write behind reads");
     rd(stage_addr(1, SREG_HASH_SEED1), 32'hCAFE_0001, OKAY, "ring write landed");
+
+    // every SLVERR above was a bad access
+    section = "every SLVERR above was a bad access";
+    check(count_model[ERR_BAD_ACCESS_BIT] == 2 * $size(UNMAPPED_LIST) + $size(REG_RO_LIST) + 7,
+          $sformatf("bench counted %0d bad accesses", count_model[ERR_BAD_ACCESS_BIT]));
+    irq_en_model = 32'h0;
+    check_errors("bad accesses of the register map");
+    wr(REG_ERR_STATUS, 32'(1) << ERR_BAD_ACCESS_BIT, OKAY, "clear bad_access");
+    err_model = 0;
+    check_errors("bad_access cleared, counter kept");
 
     // bad commands
     section   = "bad commands";
@@ -774,7 +1095,7 @@ module pzl_csr_tb;
     ring_mark = ring_sent;
     wr(stage_addr(4, SREG_EXACT_KEY), 32'h0000_0010, OKAY, "stage outside the mask during a flip");
     wr(stage_addr(3, SREG_DEPENDENCY), 32'h0, SLVERR, "dependency write during a flip");
-    refused_model = 1;
+    count_error(ERR_REFUSED_BIT, 1);
     start_held_write(stage_addr(3, SREG_TABLE_CTRL), 32'h0000_0003);
     clocks(2);
     rd(stage_addr(4, SREG_TABLE_CTRL), 32'h0, OKAY, "ring read during a held ring write");
@@ -802,30 +1123,30 @@ module pzl_csr_tb;
     rd(REG_STATUS, status_value(1, 1, 0, 0), OKAY, "STATUS after the flip");
     err_model[ERR_REFUSED_BIT] = 1'b1;
     rd(REG_ERR_STATUS, err_model, OKAY, "refused bit");
-    rd(REG_REFUSED, 32'(refused_model), OKAY, "REFUSED count");
+    rd(REG_REFUSED, 32'(count_model[ERR_REFUSED_BIT]), OKAY, "REFUSED count");
 
     // refused changes of parse depth and dependency while not idle
     section = "refused changes of parse depth and dependency while not idle";
     pkt_admit_left = 1;
     clocks(1);
     wr(REG_CTRL, 32'h0000_0003, SLVERR, "deep change with a slot in flight");
-    refused_model++;
+    count_error(ERR_REFUSED_BIT, 1);
     rd(REG_CTRL, 32'h0, OKAY, "CTRL unchanged by a refused write");
     wr(stage_addr(6, SREG_DEPENDENCY), 32'h2, SLVERR, "dependency with a slot in flight");
-    refused_model++;
+    count_error(ERR_REFUSED_BIT, 1);
     wr(REG_CTRL, 32'h0000_0031, OKAY, "enable change with a slot in flight");
     check(!deep, "deep changed while refused");
     clocks(RET_DELAY + 5);
     hdr_ready = 1'b1;
     wr(REG_CTRL, 32'h0000_0033, SLVERR, "deep change while headers can enter");
-    refused_model++;
+    count_error(ERR_REFUSED_BIT, 1);
     hdr_ready = 1'b0;
     clocks(1);
     wr(REG_CTRL, 32'h0000_0032, OKAY, "deep change while idle");
     check(deep && !enable, "deep set while idle");
     wr(stage_addr(6, SREG_DEPENDENCY), 32'h2, OKAY, "dependency while idle");
     rd(stage_addr(6, SREG_DEPENDENCY), 32'h2, OKAY, "dependency landed");
-    rd(REG_REFUSED, 32'(refused_model), OKAY, "REFUSED count");
+    rd(REG_REFUSED, 32'(count_model[ERR_REFUSED_BIT]), OKAY, "REFUSED count");
     wr(REG_CTRL, 32'h0, OKAY, "CTRL clear");
 
     // error status: write one to clear, a new error in the same clock stays
@@ -923,7 +1244,7 @@ module pzl_csr_tb;
         0: begin
           axi_write_timed(REG_IRQ_EN, data, $urandom_range(0, 3), $urandom_range(0, 3), resp);
           check(resp == OKAY, "random IRQ_EN write");
-          irq_model = data & 32'h3F;
+          irq_model = data & 32'h7F;
         end
         1: begin
           axi_write_timed(REG_CMD_ADDR, data, $urandom_range(0, 3), $urandom_range(0, 3), resp);
@@ -947,6 +1268,156 @@ module pzl_csr_tb;
     end
     stall_pct = 0;
     wr(REG_IRQ_EN, 32'h0, OKAY, "IRQ_EN clear");
+
+    // each error alone: its bit, its counter and the interrupt with and without its enable
+    section = "each error alone";
+    wr(REG_ERR_STATUS, 32'h7F, OKAY, "ERR_STATUS clear");
+    err_model = 0;
+    irq_en_model = 0;
+    check_errors("before the errors one at a time");
+    for (int b = 0; b < ERR_BITS; b++) begin
+      set_irq_en(32'h7F & ~(32'(1) << b));
+      raise_error(b, b + 2);
+      check_errors($sformatf("error %0d raised, its interrupt disabled", b));
+      set_irq_en(32'(1) << b);
+      check_errors($sformatf("error %0d raised, its interrupt enabled", b));
+      wr(REG_ERR_STATUS, 32'h7F & ~(32'(1) << b), OKAY, "clear of the other bits");
+      check_errors($sformatf("error %0d kept by a clear of the other bits", b));
+      wr(REG_ERR_STATUS, 32'(1) << b, OKAY, "clear of the bit");
+      err_model[b] = 1'b0;
+      check_errors($sformatf("error %0d cleared, its counter kept", b));
+    end
+
+    // ERR_CLEAR one bit at a time, leaving the status and the other counters
+    section = "ERR_CLEAR one bit at a time";
+    set_irq_en(32'h7F);
+    for (int b = 0; b < ERR_BITS; b++) raise_error(b, 1);
+    check_errors("every error raised again");
+    for (int b = 0; b < ERR_BITS; b++) begin
+      wr(REG_ERR_CLEAR, 32'(1) << b, OKAY, "ERR_CLEAR");
+      if (has_counter(b)) count_model[b] = 0;
+      check_errors($sformatf("ERR_CLEAR bit %0d", b));
+    end
+    for (int b = 0; b < ERR_BITS; b++) raise_error(b, 1);
+    wr(REG_ERR_CLEAR, 32'hFFFF_FF80, OKAY, "ERR_CLEAR of bits not listed");
+    check_errors("ERR_CLEAR of bits not listed");
+    rd(REG_ERR_CLEAR, 32'h0, OKAY, "ERR_CLEAR reads zero");
+    wr(REG_ERR_CLEAR, 32'h7F, OKAY, "ERR_CLEAR of every counter");
+    foreach (count_model[b]) count_model[b] = 0;
+    check_errors("ERR_CLEAR of every counter");
+
+    // errors in the clock of their clear, and two answers in one clock
+    section = "errors in the clock of their clear";
+    set_irq_en(32'h0);
+    for (int b = 0; b < ERR_BITS; b++) raise_error(b, 3);
+    check_errors("counters before clears in the clock of their errors");
+    together(
+        REG_ERR_CLEAR, 32'h4E, STRB_ALL, 20'h00040,
+        ERR_BITS'((1 << ERR_UNCLAIMED_BIT) | (1 << ERR_CREDIT_OVF_BIT) | (1 << ERR_BAD_HDR_BIT)),
+        resp, value[1:0]);
+    check(resp == OKAY && value[1:0] == SLVERR, "ERR_CLEAR and a bad read in one clock");
+    count_model[ERR_UNCLAIMED_BIT] = 1;
+    count_model[ERR_CREDIT_OVF_BIT] = 1;
+    count_model[ERR_BAD_HDR_BIT] = 1;
+    count_model[ERR_BAD_ACCESS_BIT] = 1;
+    check_errors("counters cleared in the clock of their errors");
+    together(REG_ERR_CLEAR, 32'(1) << ERR_BAD_HDR_BIT, STRB_ALL, 20'(REG_ID),
+             ERR_BITS'(1 << ERR_CREDIT_OVF_BIT), resp, value[1:0]);
+    check(resp == OKAY && value[1:0] == OKAY, "ERR_CLEAR and a read in one clock");
+    count_model[ERR_BAD_HDR_BIT] = 0;
+    check_errors("ERR_CLEAR of one counter while another counts");
+    together(
+        REG_ERR_STATUS, 32'h6E, STRB_ALL, 20'h00044,
+        ERR_BITS'((1 << ERR_UNCLAIMED_BIT) | (1 << ERR_CREDIT_OVF_BIT) | (1 << ERR_BAD_HDR_BIT)),
+        resp, value[1:0]);
+    check(resp == OKAY && value[1:0] == SLVERR, "W1C and a bad read in one clock");
+    read_answered(20'h00044);
+    err_model[ERR_BAD_CMD_BIT] = 1'b0;
+    check_errors("status bits raised in the clock of their clear stay");
+
+    // a read and a write answered SLVERR in one clock
+    section = "a read and a write answered SLVERR in one clock";
+    together(REG_BAD_ACCESS, 32'h0, STRB_ALL, 20'h00040, '0, resp, value[1:0]);
+    check(resp == SLVERR && value[1:0] == SLVERR, "two bad accesses in one clock");
+    write_answered(REG_BAD_ACCESS, 32'h0, STRB_ALL);
+    read_answered(20'h00040);
+    check_errors("two bad accesses in one clock count two");
+    together(REG_CTRL, 32'h0000_0001, 4'h3, 20'h50000, '0, resp, value[1:0]);
+    check(resp == SLVERR && value[1:0] == SLVERR, "partial strobes and a missing unit");
+    write_answered(REG_CTRL, 32'h0000_0001, 4'h3);
+    read_answered(20'h50000);
+    check_errors("partial strobes and a missing unit in one clock");
+    together(REG_CMD, cmd_word(OP_WRITE, 11, 0), STRB_ALL, 20'h00300, '0, resp, value[1:0]);
+    check(resp == SLVERR && value[1:0] == SLVERR, "bad command and bad read");
+    write_answered(REG_CMD, cmd_word(OP_WRITE, 11, 0), STRB_ALL);
+    read_answered(20'h00300);
+    check_errors("a bad command and a bad read in one clock");
+    hdr_ready = 1'b1;
+    together(REG_CTRL, 32'(1) << CTRL_DEEP_BIT, STRB_ALL, 20'h00040, '0, resp, value[1:0]);
+    hdr_ready = 1'b0;
+    check(resp == SLVERR && value[1:0] == SLVERR, "refused write and bad read");
+    count_error(ERR_REFUSED_BIT, 1);
+    read_answered(20'h00040);
+    check_errors("a refused write and a bad read in one clock");
+    rd(REG_CTRL, 32'h0, OKAY, "CTRL unchanged");
+
+    // every counter driven to 65,535 and held there
+    section = "every counter driven to 65,535";
+    wr(REG_ERR_CLEAR, 32'h7F, OKAY, "ERR_CLEAR of every counter");
+    foreach (count_model[b]) count_model[b] = 0;
+    fork
+      stream_writes(REG_CMD, cmd_word(OP_NOP, 0, 0), STRB_ALL, COUNT_MAX, 1'b0);
+      stream_reads(20'h00040, COUNT_MAX);
+      pulse_inputs(ERR_BITS'((1 << ERR_CREDIT_OVF_BIT) | (1 << ERR_BAD_HDR_BIT)), COUNT_MAX);
+      inject_unclaimed(COUNT_MAX);
+    join
+    check(count_model[ERR_BAD_CMD_BIT] == COUNT_MAX && count_model[ERR_BAD_ACCESS_BIT] == COUNT_MAX,
+          "bench: counters not at 65,535");
+    check_errors("counters at 65,535");
+    fork
+      stream_writes(REG_CMD, cmd_word(OP_NOP, 0, 0), STRB_ALL, 3, 1'b0);
+      stream_reads(20'h00040, 3);
+      pulse_inputs(ERR_BITS'((1 << ERR_CREDIT_OVF_BIT) | (1 << ERR_BAD_HDR_BIT)), 3);
+      inject_unclaimed(3);
+    join
+    check_errors("counters held at 65,535");
+    wr(REG_ERR_CLEAR, 32'(1) << ERR_BAD_ACCESS_BIT, OKAY, "ERR_CLEAR of BAD_ACCESS");
+    count_model[ERR_BAD_ACCESS_BIT] = 0;
+    hdr_ready = 1'b1;
+    fork
+      stream_writes(REG_CTRL, 32'(1) << CTRL_DEEP_BIT, STRB_ALL, COUNT_MAX + 2, 1'b1);
+      stream_reads(20'h00040, 30000);
+    join
+    hdr_ready = 1'b0;
+    check_errors("REFUSED at 65,535");
+
+    // BAD_ACCESS from 65,534 by two in one clock
+    section = "BAD_ACCESS from 65,534 by two in one clock";
+    wr(REG_ERR_CLEAR, 32'(1) << ERR_BAD_ACCESS_BIT, OKAY, "ERR_CLEAR of BAD_ACCESS");
+    count_model[ERR_BAD_ACCESS_BIT] = 0;
+    fork
+      stream_writes(20'h00040, 32'h0, STRB_ALL, COUNT_MAX / 2, 1'b0);
+      stream_reads(20'h00040, COUNT_MAX / 2);
+    join
+    check_errors("BAD_ACCESS at 65,534");
+    together(REG_BAD_ACCESS, 32'h0, STRB_ALL, 20'h00040, '0, resp, value[1:0]);
+    write_answered(REG_BAD_ACCESS, 32'h0, STRB_ALL);
+    read_answered(20'h00040);
+    check(count_model[ERR_BAD_ACCESS_BIT] == COUNT_MAX, "bench: BAD_ACCESS not saturated");
+    check_errors("BAD_ACCESS saturated by two in one clock");
+    together(REG_BAD_ACCESS, 32'h0, STRB_ALL, 20'h00040, '0, resp, value[1:0]);
+    write_answered(REG_BAD_ACCESS, 32'h0, STRB_ALL);
+    read_answered(20'h00040);
+    check_errors("BAD_ACCESS held by two in one clock");
+    together(REG_ERR_CLEAR, 32'h7F, STRB_ALL, 20'h00040, ERR_BITS'(1 << ERR_BAD_HDR_BIT), resp,
+             value[1:0]);
+    check(resp == OKAY && value[1:0] == SLVERR, "ERR_CLEAR of saturated counters");
+    foreach (count_model[b]) count_model[b] = 0;
+    count_model[ERR_BAD_ACCESS_BIT] = 1;
+    count_model[ERR_BAD_HDR_BIT] = 1;
+    check_errors("saturated counters cleared in the clock of an error");
+    for (int b = 0; b < ERR_BITS; b++) raise_error(b, 1);
+    check_errors("counters before reset");
 
     // reset in the middle of a ring read and a held write
     section = "reset in the middle of a ring read and a held write";
@@ -981,6 +1452,8 @@ module pzl_csr_tb;
     rd(REG_CMD_STATUS, 32'h0, OKAY, "busy cleared by reset");
     rd(REG_STAGING, 32'h0, OKAY, "staging cleared by reset");
     rd(REG_ERR_STATUS, 32'h0, OKAY, "ERR_STATUS cleared by reset");
+    irq_en_model = 32'h15;
+    check_errors("reset clears the error counters");
     rd(REG_STATUS, status_value(0, 0, 0, 0), OKAY, "STATUS restarts init");
     ring_mark = ring_sent;
     rd(stage_addr(5, SREG_HASH_SEED0), 32'h0, OKAY, "ring read after reset");
