@@ -25,6 +25,7 @@ rtl/parser/pzl_parser_config.sv
 rtl/parser/pzl_parser.sv
 
 // stage
+rtl/stage/pzl_stage_pkg.sv
 rtl/stage/pzl_stage_cfg.sv
 rtl/stage/pzl_key_xbar.sv
 rtl/stage/pzl_hash.sv
@@ -46,6 +47,9 @@ rtl/stage/pzl_meter_refill.sv
 rtl/stage/pzl_meter_bucket.sv
 rtl/stage/pzl_meter.sv
 rtl/stage/pzl_stage_out.sv
+rtl/stage/pzl_stage_decode.sv
+rtl/stage/pzl_stage_match.sv
+rtl/stage/pzl_stage_action.sv
 rtl/stage/pzl_stage.sv
 
 // deparser and digest

@@ -3,6 +3,7 @@ rtl/pkg/pzl_pkg.sv
 rtl/pkg/pzl_cfg_pkg.sv
 rtl/mem/pzl_ram_1rw.sv
 rtl/mem/pzl_ram_1r1w.sv
+rtl/stage/pzl_stage_pkg.sv
 rtl/stage/pzl_stage_cfg.sv
 rtl/stage/pzl_key_xbar.sv
 rtl/stage/pzl_hash.sv
@@ -24,4 +25,7 @@ rtl/stage/pzl_meter_refill.sv
 rtl/stage/pzl_meter_bucket.sv
 rtl/stage/pzl_meter.sv
 rtl/stage/pzl_stage_out.sv
+rtl/stage/pzl_stage_decode.sv
+rtl/stage/pzl_stage_match.sv
+rtl/stage/pzl_stage_action.sv
 rtl/stage/pzl_stage.sv

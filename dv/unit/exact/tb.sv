@@ -1117,7 +1117,7 @@ module tb;
   for (genvar c = 0; c < VLIW_CHUNKS; c++) begin : g_chunk_check
     always @(ram_check) begin
       for (int a = 0; a < NUM_ACTIONS; a++) begin
-        check(u_dut.u_fetch.g_chunk[c].u_ram.g_flop.mem_r[a] == instr_img[a][c], $sformatf(
+        check(u_dut.u_action.u_fetch.g_chunk[c].u_ram.g_flop.mem_r[a] == instr_img[a][c], $sformatf(
               "instruction ram chunk %0d row %0d", c, a));
         n_ram_rows++;
       end
@@ -1126,14 +1126,14 @@ module tb;
 
   task automatic check_rams();
     for (int r = 0; r < EXACT_ROWS; r++) begin
-      check(u_dut.u_exact.g_way[0].u_ram.g_flop.mem_r[r] == way_img[0][r], $sformatf(
+      check(u_dut.u_match.u_exact.g_way[0].u_ram.g_flop.mem_r[r] == way_img[0][r], $sformatf(
             "way 0 ram row %0d", r));
-      check(u_dut.u_exact.g_way[1].u_ram.g_flop.mem_r[r] == way_img[1][r], $sformatf(
+      check(u_dut.u_match.u_exact.g_way[1].u_ram.g_flop.mem_r[r] == way_img[1][r], $sformatf(
             "way 1 ram row %0d", r));
       n_ram_rows += 2;
     end
     for (int r = 0; r < AD_ROWS; r++) begin
-      check(u_dut.u_fetch.u_ad_ram.g_flop.mem_r[r] == ad_img[r], $sformatf(
+      check(u_dut.u_action.u_fetch.u_ad_ram.g_flop.mem_r[r] == ad_img[r], $sformatf(
             "action-data ram row %0d", r));
       n_ram_rows++;
     end
