@@ -105,6 +105,26 @@ model's count. Programs are loaded through AXI4-Lite only.
    * - ``top_random_program``
      - random programs with every feature active, control operations of
        every kind under traffic, TM and digest backpressure, four seeds
+   * - ``top_errors``
+     - every error source at the top level: addresses past the end of every
+       table in three stages, bad ops, tables and stages, holes of every
+       unit's register map, writes to every read-only register, partial
+       strobes, credit overflow, bad headers; status bits, counters,
+       ``ERR_CLEAR``, ``o_irq`` per source with its enable, an error in the
+       clock of its clear, ``BAD_ACCESS`` saturation
+   * - ``top_reset_traffic``
+     - a random program with every feature on, reset in mid-traffic with
+       commands, reads, a flip and a ternary commit in flight, again during
+       initialization and after it; accesses and a header in the first clock
+       after reset; every register in both banks and sampled rows of every
+       table back at their reset values; a new program checked after it;
+       two seeds
+   * - ``top_parser_rewrite``
+     - parse entries committed and ``EMIT`` entries written under back-to-back
+       traffic in shallow and deep mode, over 1,100 commits a seed; every
+       packet must equal the model with whole old or whole new entries, both
+       versions must be seen, and the change must show within 20 clocks of
+       the write's answer; two seeds
 
 Every stateful top-level test ends by comparing all SALU, counter and meter
 rows of every stage through the RAM models with the model, and by reading the
@@ -127,7 +147,8 @@ Unit benches
    * - ``csr``
      - every AXI4-Lite response, one write per two clocks, held commands and
        staging, held ring writes during a flip, refused changes, the
-       initialization sequence, reset in mid-transaction
+       initialization sequence, reset in mid-transaction, every error bit and
+       counter with saturation, ``ERR_CLEAR`` and same-clock clears
    * - ``parser``
      - the parse graph of Ethernet, VLANs, MPLS, IPv4 with options, IPv6,
        TCP, UDP and a loop; every error; deep and shallow packets at every

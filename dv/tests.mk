@@ -63,3 +63,8 @@ TEST.top_random_program_s1 := $(TOP_FILES) tb 11 -initreg random:11 +TEST=random
 TEST.top_random_program_s2 := $(TOP_FILES) tb 12 -initreg random:12 +TEST=random_program +seed=12 +max_cycles=3000000
 TEST.top_random_program_s3 := $(TOP_FILES) tb 13 -initreg random:13 +TEST=random_program +seed=13 +max_cycles=3000000
 TEST.top_random_program_s4 := $(TOP_FILES) tb 14 -initreg random:14 +TEST=random_program +seed=14 +max_cycles=3000000
+TEST.top_reset_traffic := $(TOP_FILES) tb 21 -initreg random:21 +TEST=reset_traffic +seed=21
+TEST.top_reset_traffic_s2 := $(TOP_FILES) tb 22 -initreg random:22 +TEST=reset_traffic +seed=22
+TEST.top_errors := $(TOP_FILES) tb 1 -initreg random:1 +TEST=errors +seed=1
+TEST.top_parser_rewrite := $(TOP_FILES) tb 31 -initreg random:31 +TEST=parser_rewrite +seed=31
+TEST.top_parser_rewrite_s2 := $(TOP_FILES) tb 32 -initreg random:32 +TEST=parser_rewrite +seed=32

@@ -78,6 +78,40 @@ package pzl_model_pkg;
   // tables with per-row state, indexed from TBL_SALU0
   localparam int unsigned STATE_TABLES = 4;
 
+  // error handling of the global block
+  typedef enum int unsigned {
+    ESRC_REFUSED     = 0,
+    ESRC_UNCLAIMED   = 1,
+    ESRC_CREDIT_OVF  = 2,
+    ESRC_BAD_HDR     = 3,
+    ESRC_DIGEST_DROP = 4,
+    ESRC_BAD_CMD     = 5,
+    ESRC_BAD_ACCESS  = 6
+  } err_source_e;
+
+  localparam int unsigned ERR_SOURCES = 7;
+  localparam bit [11:0] EREG_UNCLAIMED = 12'h028;
+  localparam bit [11:0] EREG_CREDIT_OVF = 12'h02C;
+  localparam bit [11:0] EREG_BAD_HDR = 12'h030;
+  localparam bit [11:0] EREG_BAD_CMD = 12'h034;
+  localparam bit [11:0] EREG_BAD_ACCESS = 12'h038;
+  localparam bit [11:0] EREG_CLEAR = 12'h03C;
+  localparam int unsigned ERR_COUNT_MAX = 65535;
+  localparam int unsigned CREDITS_MAX = 4095;
+
+  // counter register of an error source, 0 for the digest drops counted in the digest unit
+  function automatic bit [11:0] err_counter_offset(err_source_e source);
+    case (source)
+      ESRC_REFUSED: return REG_REFUSED;
+      ESRC_UNCLAIMED: return EREG_UNCLAIMED;
+      ESRC_CREDIT_OVF: return EREG_CREDIT_OVF;
+      ESRC_BAD_HDR: return EREG_BAD_HDR;
+      ESRC_BAD_CMD: return EREG_BAD_CMD;
+      ESRC_BAD_ACCESS: return EREG_BAD_ACCESS;
+      default: return 12'h000;
+    endcase
+  endfunction
+
   // container access
 
   function automatic int unsigned cont_width(int unsigned idx);
@@ -222,7 +256,7 @@ package pzl_model_pkg;
     bit ctrl_enable;
     bit ctrl_deep;
     bit [3:0] ctrl_first_table;
-    bit [5:0] irq_en;
+    bit [ERR_SOURCES-1:0] irq_en;
     bit [11:0] cmd_reg;
     bit [15:0] cmd_addr;
     bit [31:0] staging[STAGING_WORDS];
@@ -258,6 +292,11 @@ package pzl_model_pkg;
     // ingress state
     bit [TS_W-1:0] meter_time;
     bit meter_time_set;
+    int credits;
+
+    // error status and counters
+    bit [ERR_SOURCES-1:0] err_status;
+    int unsigned err_count[ERR_SOURCES];
 
     // statistics
     int unsigned packets;
@@ -309,6 +348,9 @@ package pzl_model_pkg;
       digest_burst = 16'd16;
       meter_time = 0;
       meter_time_set = 0;
+      credits = 0;
+      err_status = 0;
+      foreach (err_count[i]) err_count[i] = 0;
       packets = 0;
       bad_headers = 0;
       ctrl_slots = 0;
@@ -333,15 +375,20 @@ package pzl_model_pkg;
             return REG_RW;
           end
           REG_STATUS, REG_REFUSED, REG_CREDITS, REG_IN_FLIGHT, REG_PKT_IN, REG_PKT_OUT,
-          REG_CMD_STATUS:
+          REG_CMD_STATUS, EREG_UNCLAIMED, EREG_CREDIT_OVF, EREG_BAD_HDR, EREG_BAD_CMD,
+          EREG_BAD_ACCESS:
           return REG_RO;
           REG_ERR_STATUS: begin
-            mask = 32'h0000_003F;
+            mask = 32'h0000_007F;
             return REG_W1C;
           end
           REG_IRQ_EN: begin
-            mask = 32'h0000_003F;
+            mask = 32'h0000_007F;
             return REG_RW;
+          end
+          EREG_CLEAR: begin
+            mask = 32'h0000_007F;
+            return REG_WO;
           end
           REG_CMD: begin
             mask = 32'h0000_0FF7;
@@ -483,7 +530,7 @@ package pzl_model_pkg;
       access = reg_access(addr, mask);
       offset = {addr[11:2], 2'b00};
       data &= mask;
-      if (access != REG_RW && access != REG_WO) return;
+      if (access != REG_RW && access != REG_WO && access != REG_W1C) return;
       if (addr[19:12] == 8'h00) begin
         case (offset)
           REG_CTRL: begin
@@ -491,7 +538,13 @@ package pzl_model_pkg;
             ctrl_deep = data[CTRL_DEEP_BIT];
             ctrl_first_table = data[CTRL_FIRST_TABLE_LSB+:4];
           end
-          REG_IRQ_EN: irq_en = data[5:0];
+          REG_IRQ_EN: irq_en = data[ERR_SOURCES-1:0];
+          REG_ERR_STATUS: err_status &= ~data[ERR_SOURCES-1:0];
+          EREG_CLEAR: begin
+            for (int i = 0; i < ERR_SOURCES; i++) begin
+              if (data[i]) err_count[i] = 0;
+            end
+          end
           REG_CMD: cmd_reg = data[11:0];
           REG_CMD_ADDR: cmd_addr = data[15:0];
           default: staging[(offset-REG_STAGING)/4] = data;
@@ -525,7 +578,15 @@ package pzl_model_pkg;
         case (offset)
           REG_ID: return ID_VALUE;
           REG_CTRL: return {24'h0, ctrl_first_table, 2'b00, ctrl_deep, ctrl_enable};
-          REG_IRQ_EN: return {26'h0, irq_en};
+          REG_IRQ_EN: return 32'(irq_en);
+          REG_ERR_STATUS: return 32'(err_status);
+          REG_REFUSED: return err_count[ESRC_REFUSED];
+          REG_CREDITS: return 32'(credits);
+          EREG_UNCLAIMED: return err_count[ESRC_UNCLAIMED];
+          EREG_CREDIT_OVF: return err_count[ESRC_CREDIT_OVF];
+          EREG_BAD_HDR: return err_count[ESRC_BAD_HDR];
+          EREG_BAD_CMD: return err_count[ESRC_BAD_CMD];
+          EREG_BAD_ACCESS: return err_count[ESRC_BAD_ACCESS];
           REG_CMD: return {20'h0, cmd_reg};
           REG_CMD_ADDR: return {16'h0, cmd_addr};
           default: begin
@@ -551,6 +612,28 @@ package pzl_model_pkg;
       if (offset == SREG_DEPENDENCY) return {30'h0, dependency[stage]};
       if (offset == SREG_STATUS) return {31'h0, active[stage]};
       return stage_reg[stage][!active[stage]][offset/4];
+    endfunction
+
+    // errors: the status bit, and the counter saturating, except for digest drops
+    function void raise_error(err_source_e source);
+      err_status[source] = 1;
+      if (source != ESRC_DIGEST_DROP && err_count[source] < ERR_COUNT_MAX) err_count[source]++;
+    endfunction
+
+    function bit irq();
+      return (err_status & irq_en) != 0;
+    endfunction
+
+    // credits at one clock edge; a credit taken by a header in the same edge is never dropped
+    function void credit_edge(bit accepted, bit returned);
+      int held;
+      held = credits - int'(accepted) + int'(returned);
+      if (held < 0) held = 0;
+      if (held > CREDITS_MAX) begin
+        held = CREDITS_MAX;
+        raise_error(ESRC_CREDIT_OVF);
+      end
+      credits = held;
     endfunction
 
     // banked configuration
@@ -656,7 +739,10 @@ package pzl_model_pkg;
         end
         default: ;
       endcase
-      if (!claimed) unclaimed_slots++;
+      if (!claimed) begin
+        unclaimed_slots++;
+        if (ctrl.op inside {OP_WRITE, OP_READ, OP_READ_CLEAR}) raise_error(ESRC_UNCLAIMED);
+      end
     endfunction
 
     function void table_access(ctrl_t ctrl, bit [CTRL_DATA_BITS-1:0] data,
@@ -870,7 +956,7 @@ package pzl_model_pkg;
       return h.data[8*index+:8];
     endfunction
 
-    function int parser_lookup(bit [7:0] state, bit [31:0] lookahead);
+    virtual function int parser_lookup(bit [7:0] state, bit [31:0] lookahead);
       bit [31:0] word;
       for (int i = 0; i < PARSER_ENTRIES; i++) begin
         word = parser_entry[i][2];
@@ -898,6 +984,7 @@ package pzl_model_pkg;
 
       if (bad_header(h)) begin
         bad_headers++;
+        raise_error(ESRC_BAD_HDR);
         cont_set(ctx.phv, C_PARSE_ERR, PERR_BAD_HDR);
         cont_set(ctx.phv, C_PAYLOAD_OFF, 0);
         return;

@@ -44,6 +44,12 @@ module pzl_tb_sb
   bit          in_reset = 1'b0;
   int unsigned report_limit = 20;
 
+  // packets that the test compares itself, still checked here for order and latency
+  bit          hand_off = 1'b0;
+  bit          handed_q           [$];
+  accepted_t   hand_in_q          [$];
+  tm_rx_t      hand_rx_q          [$];
+
   // a corrupted expectation, to show that a mismatch fails the test
   bit          selftest = 1'b0;
 
@@ -81,6 +87,9 @@ module pzl_tb_sb
       exp_q.delete();
       exp_dig_q.delete();
       read_q.delete();
+      handed_q.delete();
+      hand_in_q.delete();
+      hand_rx_q.delete();
       tb.u_src.accepted_q.delete();
     end else begin
       in_reset = 1'b0;
@@ -97,10 +106,14 @@ module pzl_tb_sb
             expected_t   e;
             digest_rec_t d;
             a = tb.u_src.accepted_q.pop_front();
-            model.packet(a.hdr, e.exp, d);
+            d.valid = 1'b0;
+            e.exp = '{default: '0};
+            if (hand_off) hand_in_q.push_back(a);
+            else model.packet(a.hdr, e.exp, d);
             e.accept_cycle = a.cycle;
             e.seq = a.seq;
             exp_q.push_back(e);
+            handed_q.push_back(hand_off);
             pkts_in++;
             if (d.valid) begin
               exp_dig_q.push_back(d);
@@ -149,6 +162,12 @@ module pzl_tb_sb
         if (selftest && compared == 10) e.exp.meta[0] = !e.exp.meta[0];
         compared++;
         msg = "";
+        if (handed_q.pop_front()) begin
+          hand_rx_q.push_back(r);
+          e.exp.hdr = r.hdr;
+          e.exp.hdr_len = r.hdr_len;
+          e.exp.meta = r.meta;
+        end
         if (r.hdr_len != e.exp.hdr_len)
           msg = {msg, $sformatf(" hdr_len %0d/%0d", r.hdr_len, e.exp.hdr_len)};
         if (r.hdr != e.exp.hdr) begin

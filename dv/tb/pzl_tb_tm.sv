@@ -42,6 +42,9 @@ module pzl_tb_tm
   // a credit in the first clock after reset, set before reset is released
   bit          release_credit = 1'b0;
 
+  // one credit beyond the places, driven in the clock after edge extra_credit_at
+  longint      extra_credit_at = -1;
+
   initial o_tm_credit = 1'b0;
 
   function automatic void set_places(int unsigned n);
@@ -119,7 +122,10 @@ module pzl_tb_tm
       end
 
       // one credit per clock
-      if (grant_enable && free_places != 0 && $urandom_range(99, 0) < credit_pct) begin
+      if (i_cycle == extra_credit_at) begin
+        o_tm_credit <= 1'b1;
+        granted++;
+      end else if (grant_enable && free_places != 0 && $urandom_range(99, 0) < credit_pct) begin
         o_tm_credit <= 1'b1;
         free_places--;
         granted++;

@@ -623,6 +623,9 @@ module pzl_test
   `include "pzl_test_match.svh"
   `include "pzl_test_stateful.svh"
   `include "pzl_test_random.svh"
+  `include "pzl_test_rewrite.svh"
+  `include "pzl_test_errors.svh"
+  `include "pzl_test_reset.svh"
 
   initial begin
     bit found;
@@ -643,6 +646,9 @@ module pzl_test
       "throughput": test_throughput();
       "latency": test_latency();
       "cases": test_cases();
+      "parser_rewrite": test_parser_rewrite();
+      "errors": test_error_handling();
+      "reset_traffic": test_reset_traffic();
       default: begin
         found = 1'b0;
         dispatch_match(test_name, found);
