@@ -39,6 +39,7 @@ end
 
 // background traffic of the loaded program
 task automatic eh_traffic_start();
+  /*verilator no_inline_task*/
   eh_traffic = 1'b1;
   fork
     while (eh_traffic) begin
@@ -49,6 +50,7 @@ task automatic eh_traffic_start();
 endtask
 
 task automatic eh_traffic_stop();
+  /*verilator no_inline_task*/
   eh_traffic = 1'b0;
   drain();
 endtask
@@ -104,12 +106,14 @@ function automatic logic [31:0] eh_cmd(int unsigned op, int unsigned stage, int 
 endfunction
 
 task automatic eh_settle();
+  /*verilator no_inline_task*/
   tb.u_drv.wait_cmd_idle();
   repeat (EhSettle) @(posedge tb.clk);
 endtask
 
 // status, every counter and o_irq against the model
 task automatic eh_check(input string where);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   err_source_e source;
   tb.u_drv.rd(GLOBAL_BASE + 20'(REG_ERR_STATUS), value);
@@ -138,6 +142,7 @@ task automatic eh_check(input string where);
 endtask
 
 task automatic eh_clear_all();
+  /*verilator no_inline_task*/
   tb.u_drv.wr(GLOBAL_BASE + 20'(REG_ERR_STATUS), 32'h7F);
   tb.u_drv.wr(GLOBAL_BASE + 20'(EREG_CLEAR), 32'h7F);
 endtask
@@ -145,6 +150,7 @@ endtask
 // an access answered as the model decodes it, SLVERR counted as a bad access
 task automatic eh_write(input logic [19:0] addr, input logic [31:0] data,
                         input logic [3:0] strb = 4'hF);
+  /*verilator no_inline_task*/
   bit okay;
   okay = tb.u_sb.model.reg_okay(addr, 1'b1, strb);
   tb.u_drv.wr_expect(addr, data, strb, okay ? EhRespOkay : RespSlverr);
@@ -152,6 +158,7 @@ task automatic eh_write(input logic [19:0] addr, input logic [31:0] data,
 endtask
 
 task automatic eh_read(input logic [19:0] addr);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   logic [ 1:0] resp;
   logic [31:0] mask;
@@ -171,6 +178,7 @@ endtask
 // in-range rows of one table: a few with fresh data, then read back against the model
 task automatic eh_rows_fill(input int unsigned stage, input int unsigned id,
                             input int unsigned rows[$]);
+  /*verilator no_inline_task*/
   foreach (rows[i]) begin
     tb.u_drv.table_write(stage, table_e'(id), 16'(rows[i]), eh_entry_data(id), eh_table_words(id));
   end
@@ -178,6 +186,7 @@ endtask
 
 task automatic eh_rows_check(input int unsigned stage, input int unsigned id,
                              input int unsigned rows[$]);
+  /*verilator no_inline_task*/
   logic [CTRL_DATA_BITS-1:0] data;
   foreach (rows[i])
     tb.u_drv.table_read(stage, table_e'(id), 16'(rows[i]), eh_table_words(id), 1'b0, data);
@@ -187,13 +196,13 @@ endtask
 function automatic bit eh_exact_free(int unsigned stage, int unsigned addr);
   int unsigned way;
   int unsigned row;
+  exact_entry_t entry0;
+  exact_entry_t entry1;
   way = addr / EXACT_ROWS;
   row = addr % EXACT_ROWS;
-  return !tb.u_drv.exact_get(
-      stage, way, row, 0
-  ).valid && !tb.u_drv.exact_get(
-      stage, way, row, 1
-  ).valid;
+  entry0 = tb.u_drv.exact_get(stage, way, row, 0);
+  entry1 = tb.u_drv.exact_get(stage, way, row, 1);
+  return !entry0.valid && !entry1.valid;
 endfunction
 
 function automatic bit eh_stash_free(int unsigned stage, int unsigned addr);
@@ -217,6 +226,7 @@ function automatic void eh_plan(input int unsigned stage, input int unsigned id,
       past.push_back(action * 16 + 14);
       past.push_back(action * 16 + 15);
     end
+    past.push_back(size);
     past.push_back(size + 31 * 16);
     past.push_back(16'hFFFF);
     return;
@@ -231,12 +241,17 @@ function automatic void eh_plan(input int unsigned stage, input int unsigned id,
   rows.push_back(alias_row);
   if ((id != 0 || eh_exact_free(stage, size - 1)) && (id != 1 || eh_stash_free(stage, size - 1)))
     rows.push_back(size - 1);
+  // the first address past the end, which a cut address turns into row 0
+  if ((id != 0 || eh_exact_free(stage, 0)) && (id != 1 || eh_stash_free(stage, 0)))
+    rows.push_back(0);
+  past.push_back(size);
   past.push_back(size + alias_row);
   past.push_back(16'hFFFF);
 endfunction
 
 // write, read and read-and-clear past the end of each table of one stage
 task automatic eh_unclaimed_stage(input int unsigned stage);
+  /*verilator no_inline_task*/
   int unsigned rows[$];
   int unsigned past[$];
   logic [CTRL_DATA_BITS-1:0] data;
@@ -287,6 +302,7 @@ endtask
 // commands whose op, table or stage is not listed
 task automatic eh_bad_command(input int unsigned op, input int unsigned stage,
                               input int unsigned tbl, input logic [15:0] addr);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   tb.u_drv.wr(GLOBAL_BASE + 20'(REG_CMD_ADDR), 32'(addr));
   tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CMD), eh_cmd(op, stage, tbl), 4'hF, RespSlverr);
@@ -298,6 +314,7 @@ task automatic eh_bad_command(input int unsigned op, input int unsigned stage,
 endtask
 
 task automatic eh_bad_commands();
+  /*verilator no_inline_task*/
   longint slots_before;
   longint flips_before;
   int unsigned rows[$];
@@ -342,6 +359,7 @@ endtask
 
 // RW registers at the places a hole could alias to, against the model
 task automatic eh_alias_check(input logic [19:0] base, input logic [11:0] hole);
+  /*verilator no_inline_task*/
   logic [11:0] masks[$];
   masks = '{12'h7FF, 12'h3FF, 12'h1FF, 12'h0FF, 12'h07F, 12'h03F, 12'h01F};
   foreach (masks[i]) begin
@@ -353,6 +371,7 @@ task automatic eh_alias_check(input logic [19:0] base, input logic [11:0] hole);
 endtask
 
 task automatic eh_hole(input logic [19:0] base, input logic [11:0] offset);
+  /*verilator no_inline_task*/
   eh_read(base + 20'(offset));
   eh_write(base + 20'(offset), $urandom);
   eh_read(base + 20'(offset) + 20'h1);
@@ -360,6 +379,7 @@ endtask
 
 // holes of every block, and addresses outside every unit
 task automatic eh_holes();
+  /*verilator no_inline_task*/
   logic [11:0] global_holes[$];
   logic [11:0] stage_holes[$];
   logic [11:0] parser_holes[$];
@@ -489,6 +509,7 @@ endtask
 
 // CMD with partial strobes is answered while a read is outstanding, not held
 task automatic eh_strobe_while_busy();
+  /*verilator no_inline_task*/
   logic [31:0] status;
   logic [31:0] word;
   read_ret_t expected;
@@ -515,6 +536,7 @@ endtask
 
 // wstrb other than 4'hF on registers of every kind
 task automatic eh_strobes();
+  /*verilator no_inline_task*/
   logic [19:0] targets[$];
   logic [3:0] strobes[$];
   longint slots_before;
@@ -568,6 +590,7 @@ endtask
 
 // writes to every read-only register, with no traffic, so that their values hold still
 task automatic eh_read_only();
+  /*verilator no_inline_task*/
   logic [19:0] regs[$];
   logic [31:0] snapshot[$];
   logic [31:0] value;
@@ -619,6 +642,7 @@ endtask
 
 // errors in the same edge: a header and a credit, and credits past the maximum
 task automatic eh_credit_overflow(input int unsigned extra);
+  /*verilator no_inline_task*/
   int unsigned grant;
   grant = CREDITS_MAX - tb.u_sb.model.credits + extra;
   @(negedge tb.clk);
@@ -627,6 +651,7 @@ task automatic eh_credit_overflow(input int unsigned extra);
 endtask
 
 task automatic eh_credits_and_headers();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   int unsigned overflows;
   overflows = tb.u_sb.model.err_count[ESRC_CREDIT_OVF];
@@ -669,6 +694,7 @@ endtask
 
 // one error of a source
 task automatic eh_raise(input err_source_e source);
+  /*verilator no_inline_task*/
   case (source)
     ESRC_REFUSED: begin
       logic [19:0] addr;
@@ -724,6 +750,7 @@ endtask
 
 // ERR_CLEAR bit 4 has no counter in the global block and leaves the digest unit's alone
 task automatic eh_digest_clear();
+  /*verilator no_inline_task*/
   logic [31:0] drops[2];
   tb.u_drv.rd(DIGEST_BASE + 20'(GREG_DROP_TOKEN), drops[0]);
   tb.u_drv.rd(DIGEST_BASE + 20'(GREG_DROP_FULL), drops[1]);
@@ -734,6 +761,7 @@ endtask
 
 // o_irq for each source with its enable off and on, W1C and the counter clear
 task automatic eh_irq_sources();
+  /*verilator no_inline_task*/
   for (int i = 0; i < ERR_SOURCES; i++) begin
     err_source_e source;
     logic [6:0] bit_mask;
@@ -776,6 +804,7 @@ endtask
 
 // a bad read and a bad write at once count two, answered in one clock or not
 task automatic eh_two_at_once();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   logic [1:0] rresp;
   logic [1:0] wresp;
@@ -806,6 +835,7 @@ endtask
 task automatic eh_clear_race(input int offset, input int handshake_lag,
                              input logic [11:0] reg_offset, output bit lined_up,
                              output logic [31:0] status, output logic [31:0] count);
+  /*verilator no_inline_task*/
   longint base;
   longint write_call;
   longint credit_set;
@@ -837,6 +867,7 @@ endtask
 
 // an error raised in the clock of its W1C stays set; the clear clock is found from o_irq
 task automatic eh_same_clock();
+  /*verilator no_inline_task*/
   longint call;
   int handshake_lag;
   int raise_lag;
@@ -920,6 +951,7 @@ endtask
 
 // BAD_ACCESS up to and past 65,535, reads and writes in parallel
 task automatic eh_saturation();
+  /*verilator no_inline_task*/
   int unsigned target;
   int unsigned reads;
   int unsigned writes;
@@ -954,6 +986,7 @@ task automatic eh_saturation();
 endtask
 
 task automatic test_error_handling();
+  /*verilator no_inline_task*/
   eh_watch = 1'b1;
   start(256, 100, 8, 40, 100);
   $display("test: initialized at clock %0d", tb.cycle);
