@@ -1429,7 +1429,9 @@ Requests that meet
    * - Case
      - Outcome
    * - A header and a control slot want the same input clock
-     - The control slot goes first; the header waits (``o_hdr_ready`` low).
+     - The control slot goes first, and the header waits (``o_hdr_ready``
+       low) for that one clock. Behind a read-and-clear it also waits for the
+       idle clock that follows.
    * - A parser re-entry and a control slot or header want the same clock
      - The re-entry goes first.
    * - A table write and packets on the same entry

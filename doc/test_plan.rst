@@ -141,7 +141,9 @@ Unit benches
      - What it checks
    * - ``ingress``
      - credits at zero and full, overflow, arbitration (claim, control,
-       header), the idle clock behind a read-and-clear, ready registered,
+       header), one header clock per control slot after initialization and
+       back-to-back initialization slots, the idle clock behind a
+       read-and-clear, ready registered,
        intrinsic metadata, meter time with timestamps out of order and
        wrapping, bad headers, reset
    * - ``csr``

@@ -129,12 +129,15 @@ module pzl_ingress
       ((credits_r == CREDIT_W'(1)) & !hdr_take);
 
   // next clock's input slot
-  // The next clock is reserved while a request is valid, because the next request
-  // can follow at once. An unused reservation leaves one idle slot.
+  // A waiting request reserves the next clock. During initialization the clock
+  // after a taken request stays reserved too, because the next init slot follows
+  // at once. After it commands come at least two clocks apart, so a taken request
+  // frees the next clock for a header.
   // The slot behind a read-and-clear stays idle, so that the stages can write
   // the cleared row into a one-port RAM before the next access claims the port.
   assign clear_gap = ctrl_take & (i_ctrl_req.ctrl.op == OP_READ_CLEAR);
-  assign ctrl_slot_nxt = i_ctrl_req_valid & !claim_next_clock & !clear_gap;
+  assign ctrl_slot_nxt = i_ctrl_req_valid & !(ctrl_take & i_init_done) & !claim_next_clock &
+      !clear_gap;
   assign hdr_ready_nxt = i_enable & i_init_done & credit_left & !claim_next_clock &
       !ctrl_slot_nxt & !clear_gap;
 
@@ -293,6 +296,26 @@ module pzl_ingress
   a_ready_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_hdr_ready == $past(hdr_ready_nxt))
   else $error("pzl_ingress: header ready is not the registered value");
+
+  a_reserved_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init_done |=> !ctrl_slot_r || i_ctrl_req_valid)
+  else $error("pzl_ingress: reserved clock left idle after initialization");
+
+  a_one_clock_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_done && ctrl_take |=> !ctrl_slot_r)
+  else $error("pzl_ingress: control slot reserved a second clock after initialization");
+
+  a_slot_frees_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init_done && i_enable && ctrl_take && !clear_gap && !claim_next_clock && credit_left
+      |=> o_hdr_ready)
+  else $error("pzl_ingress: header port not ready in the clock after a control slot");
+
+  a_init_back_to_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_init_done && ctrl_take && !claim_next_clock && !clear_gap |=> ctrl_slot_r)
+  else $error("pzl_ingress: initialization slots not back to back");
 
   a_ready_not_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -85,6 +85,8 @@ module pzl_ingress_tb;
   bit                         claim_force;
   bit                         credit_on_ready;
   bit                         ctrl_force;
+  bit                         ctrl_op_fixed;
+  ctrl_op_e                   ctrl_op_next;
   bit                         last_accept;
   bit                         last_take;
   logic        [    TS_W-1:0] ts_base;
@@ -98,6 +100,7 @@ module pzl_ingress_tb;
   bit                         prev_enable;
   bit                         prev_init_done;
   bit                         prev_ctrl_valid;
+  bit                         prev_take;
   bit                         prev_clear;
   int                         clear_gaps;
   bit          [CLAIM_LEAD:1] claim_hist;
@@ -175,7 +178,7 @@ module pzl_ingress_tb;
 
   task automatic new_ctrl();
     ctrl_req = '0;
-    ctrl_req.ctrl.op = ctrl_op_e'($urandom_range(1, 5));
+    ctrl_req.ctrl.op = ctrl_op_fixed ? ctrl_op_next : ctrl_op_e'($urandom_range(1, 5));
     ctrl_req.ctrl.stage = 4'($urandom_range(0, 11));
     ctrl_req.ctrl.tbl = table_e'($urandom_range(0, 3));
     ctrl_req.ctrl.addr = 16'($urandom());
@@ -273,6 +276,7 @@ module pzl_ingress_tb;
   task automatic check_cycle();
     bit exp_ready;
     bit exp_ctrl_ready;
+    bit reserved;
     bit accept;
     bit take;
     int sum;
@@ -290,17 +294,22 @@ module pzl_ingress_tb;
       end
       prev_rst = 1'b1;
       prev_ctrl_valid = 1'b0;
+      prev_take = 1'b0;
       prev_clear = 1'b0;
       last_accept = 1'b0;
       last_take = 1'b0;
       return;
     end
 
+    // A request seen last clock holds this clock. After initialization a taken
+    // request frees it, so only init slots run back to back.
+    reserved = prev_ctrl_valid && !(prev_take && prev_init_done);
+
     // registered ready from last clock's state
     exp_ready = !prev_rst && prev_enable && prev_init_done && (credit_model > 0) &&
-        !claim_hist[INGRESS_LAT] && !prev_ctrl_valid && !prev_clear;
-    exp_ctrl_ready = !prev_rst && prev_ctrl_valid && ctrl_req_valid &&
-        !claim_hist[INGRESS_LAT] && !prev_clear;
+        !claim_hist[INGRESS_LAT] && !reserved && !prev_clear;
+    exp_ctrl_ready = !prev_rst && reserved && ctrl_req_valid && !claim_hist[INGRESS_LAT] &&
+        !prev_clear;
     check(hdr_ready == exp_ready, $sformatf("hdr_ready %0b expected %0b", hdr_ready, exp_ready));
     check(ctrl_req_ready == exp_ctrl_ready, "ctrl_req_ready");
     check(credits == CREDIT_W'(credit_model), $sformatf(
@@ -361,6 +370,7 @@ module pzl_ingress_tb;
     prev_enable = enable;
     prev_init_done = init_done;
     prev_ctrl_valid = ctrl_req_valid;
+    prev_take = take;
     // the clock behind a read-and-clear stays idle
     prev_clear = take && (ctrl_req.ctrl.op == OP_READ_CLEAR);
     if (prev_clear) clear_gaps++;
@@ -400,8 +410,80 @@ module pzl_ingress_tb;
     rst_n = 1'b1;
   endtask
 
+  // slot kinds seen at the parser input over a window of clocks
+  int unsigned seen_pkt;
+  int unsigned seen_ctrl;
+  int unsigned seen_idle;
+  int unsigned seen_first_ctrl;
+
+  task automatic count_window(input int unsigned from, input int unsigned upto);
+    seen_pkt = 0;
+    seen_ctrl = 0;
+    seen_idle = 0;
+    seen_first_ctrl = 0;
+    for (int unsigned c = from; c < upto; c++) begin
+      if (!kind_at.exists(c)) continue;
+      unique case (kind_at[c])
+        SLOT_PKT:  seen_pkt++;
+        SLOT_IDLE: seen_idle++;
+        default: begin
+          if (seen_ctrl == 0) seen_first_ctrl = c;
+          seen_ctrl++;
+        end
+      endcase
+    end
+  endtask
+
+  // one command under full header pressure, gap idle clocks expected behind it
+  task automatic isolated_command(input ctrl_op_e op, input int unsigned gap);
+    int unsigned from;
+    int unsigned upto;
+    int unsigned at;
+    int unsigned taken_before;
+    string what;
+    quiet();
+    hdr_pct = 100;
+    credit_left = 20;
+    credit_on_ready = 1'b1;
+    ctrl_op_fixed = 1'b1;
+    ctrl_op_next = op;
+    clocks(20);
+    from = cycle;
+    taken_before = taken;
+    ctrl_force = 1'b1;
+    clocks(30);
+    upto = cycle;
+
+    count_window(from, upto);
+    at = seen_first_ctrl;
+    what = $sformatf(
+        "%s: %0d headers, %0d control and %0d idle slots in %0d clocks",
+        op.name(),
+        seen_pkt,
+        seen_ctrl,
+        seen_idle,
+        upto - from
+    );
+    check(taken == taken_before + 1, what);
+    check(seen_ctrl == 1 && seen_idle == gap && seen_pkt == upto - from - 1 - gap, what);
+    check(at > from && (at + gap + 1 < upto), $sformatf("%s: slot outside its window", op.name()));
+    check(kind_at[at] == ((op == OP_FLIP) ? SLOT_FLIP : SLOT_CTRL), $sformatf(
+          "%s: slot of the wrong kind", op.name()));
+    check(kind_at[at-1] == SLOT_PKT && kind_at[at+gap+1] == SLOT_PKT, $sformatf(
+          "%s: no header right around the slot and its gap", op.name()));
+    for (int unsigned c = at + 1; c <= at + gap; c++) begin
+      check(kind_at[c] == SLOT_IDLE, $sformatf(
+            "%s: clock %0d behind the slot not idle", op.name(), c - at));
+    end
+
+    credit_on_ready = 1'b0;
+    ctrl_op_fixed   = 1'b0;
+  endtask
+
   int unsigned mark;
   int unsigned mark_ovf;
+  int unsigned window_from;
+  int unsigned window_to;
 
   initial begin
     rst_n = 1'b0;
@@ -413,6 +495,8 @@ module pzl_ingress_tb;
     claim_force = 1'b0;
     credit_on_ready = 1'b0;
     ctrl_force = 1'b0;
+    ctrl_op_fixed = 1'b0;
+    ctrl_op_next = OP_WRITE;
     ctrl_req_valid = 1'b0;
     ctrl_req = '0;
     enable = 1'b0;
@@ -506,6 +590,63 @@ module pzl_ingress_tb;
     ctrl_force = 1'b1;
     clocks(10);
 
+    // one header clock per command, two behind a read-and-clear
+    isolated_command(OP_WRITE, 0);
+    isolated_command(OP_READ, 0);
+    isolated_command(OP_FLIP, 0);
+    isolated_command(OP_READ_CLEAR, 1);
+
+    // initialization slots back to back, headers held off
+    quiet();
+    hdr_pct = 100;
+    credit_left = 20;
+    credit_on_ready = 1'b1;
+    init_done = 1'b0;
+    ctrl_op_fixed = 1'b1;
+    ctrl_op_next = OP_INIT;
+    ctrl_pct = 100;
+    clocks(10);
+    window_from = cycle;
+    clocks(60);
+    window_to = cycle;
+    count_window(window_from, window_to);
+    check(seen_ctrl == window_to - window_from, $sformatf(
+          "%0d init slots in %0d clocks", seen_ctrl, window_to - window_from));
+
+    // headers resume once initialization is done
+    ctrl_pct  = 0;
+    init_done = 1'b1;
+    clocks(10);
+    window_from = cycle;
+    clocks(30);
+    window_to = cycle;
+    count_window(window_from, window_to);
+    check(seen_pkt == window_to - window_from, $sformatf(
+          "%0d headers in %0d clocks after initialization", seen_pkt, window_to - window_from));
+
+    // requests back to back after initialization leave no clock idle
+    ctrl_op_next = OP_WRITE;
+    ctrl_pct = 100;
+    clocks(10);
+    window_from = cycle;
+    clocks(60);
+    window_to = cycle;
+    count_window(window_from, window_to);
+    check(
+        seen_idle == 0 && seen_ctrl >= (window_to - window_from) / 2 &&
+          seen_pkt >= (window_to - window_from) / 2,
+        $sformatf(
+        "back-to-back requests: %0d headers, %0d control and %0d idle slots in %0d clocks",
+        seen_pkt,
+        seen_ctrl,
+        seen_idle,
+        window_to - window_from
+        ));
+    ctrl_pct = 0;
+    ctrl_op_fixed = 1'b0;
+    credit_on_ready = 1'b0;
+    clocks(5);
+
     // timestamps out of order and across the wrap
     quiet();
     hdr_pct = 80;
@@ -549,8 +690,8 @@ module pzl_ingress_tb;
 
     quiet();
     clocks(20);
-    $display("checks %0d errors %0d accepted %0d control %0d overflows %0d clear gaps %0d",
-             checks, errors, accepted, taken, overflows, clear_gaps);
+    $display("checks %0d errors %0d accepted %0d control %0d overflows %0d clear gaps %0d", checks,
+             errors, accepted, taken, overflows, clear_gaps);
     if (errors == 0 && checks >= PLANNED_CHECKS && clear_gaps > 0) begin
       $display("PASS");
       $finish;
