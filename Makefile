@@ -37,7 +37,8 @@ help:
 	@echo "make elab       elaboration check: no latches, loops, undriven or multiply driven nets"
 	@echo "make test       every test of dv/tests.mk in the simulator, $(NPROC) at a time"
 	@echo "make run-one T=name   one test"
-	@echo "make coverage   every test in Verilator with line and toggle coverage"
+	@echo "make coverage   every test in Verilator with line, branch and toggle coverage"
+	@echo "make vl-test    every test in Verilator without coverage"
 	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest, with equivalence checks"
 	@echo "make pnr        layout of $(PNR_TOP) in the stock OpenROAD flow (after synth)"
 	@echo "make formal     SymbiYosys jobs in formal/"
@@ -81,24 +82,9 @@ $(BUILD)/test/%.rc:
 	@rc=0; timeout $(TEST_TIMEOUT) $(call SIM_RUN,$(call test_files,$*),$(call test_top,$*),$(call test_seed,$*),$(call test_extra,$*)) \
 	  > $(BUILD)/test/$*.log 2>&1 || rc=$$?; echo $$rc > $@
 
-# coverage: the same tests built with Verilator
+# the same tests in Verilator, and line, branch and toggle coverage
 
-coverage:
-	@rm -rf $(BUILD)/cov
-	@$(MAKE) --no-print-directory -j$(NPROC) $(TESTS:%=$(BUILD)/cov/%.rc)
-	@dv/test_summary.sh $(BUILD)/cov dv/known_failing.txt $(TESTS)
-	@ls $(BUILD)/cov/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data written"; exit 1; }
-	verilator_coverage --write-info $(BUILD)/cov/coverage.info $(BUILD)/cov/*.dat
-	verilator_coverage --annotate $(BUILD)/cov/annotated --annotate-min 1 $(BUILD)/cov/*.dat | tail -n 3
-
-$(BUILD)/cov/%.rc:
-	@mkdir -p $(BUILD)/cov/$*
-	@echo "build and run $*"
-	@rc=0; { verilator --binary --timing --assert --coverage-line --coverage-toggle --timescale 1ns/1ps \
-	    -j 2 -Wno-fatal -Wno-lint -Wno-style --Mdir $(BUILD)/cov/$* -o sim \
-	    -f $(call test_files,$*) --top-module $(call test_top,$*) $(call test_extra,$*) \
-	  && timeout $(TEST_TIMEOUT) $(BUILD)/cov/$*/sim +verilator+seed+$(call test_seed,$*) \
-	    +verilator+coverage+file+$(BUILD)/cov/$*.dat; } > $(BUILD)/cov/$*.log 2>&1 || rc=$$?; echo $$rc > $@
+include dv/verilator.mk
 
 # synthesis and equivalence, per unit and for the rest of the top
 

@@ -35,6 +35,7 @@ module pzl_test
   endfunction
 
   task automatic send_n(int unsigned n, int unsigned max_vlans = 3);
+    /*verilator no_inline_task*/
     for (int unsigned i = 0; i < n; i++) send(u_prog.mixed_packet(max_vlans));
   endtask
 
@@ -42,6 +43,7 @@ module pzl_test
   task automatic start(input int unsigned places = 256, input int unsigned credit_pct = 100,
                        input int unsigned hold_max = 8, input int unsigned gap_pct = 0,
                        input int unsigned tready_pct = 100, input bit grant = 1'b1);
+    /*verilator no_inline_task*/
     tb.u_tm.set_places(places);
     tb.u_tm.credit_pct = credit_pct;
     tb.u_tm.hold_min = 0;
@@ -57,6 +59,7 @@ module pzl_test
 
   // every header out, every record counted
   task automatic drain(input longint limit = 200000);
+    /*verilator no_inline_task*/
     longint start_cycle = tb.cycle;
     while ((tb.u_src.send_q.size() != 0 || tb.u_src.accepted_q.size() != 0 ||
             tb.u_sb.exp_q.size() != 0) && tb.cycle - start_cycle < limit)
@@ -69,6 +72,7 @@ module pzl_test
   endtask
 
   task automatic check_digests();
+    /*verilator no_inline_task*/
     logic   [31:0] sent_records;
     logic   [31:0] drop_token;
     logic   [31:0] drop_full;
@@ -96,6 +100,7 @@ module pzl_test
   endtask
 
   task automatic check_counters();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     tb.u_drv.rd(GLOBAL_BASE + 20'(REG_PKT_IN), value);
     expect_that(value == 32'(tb.u_sb.pkts_in), $sformatf(
@@ -115,6 +120,7 @@ module pzl_test
   end
 
   task automatic finish(input longint min_packets);
+    /*verilator no_inline_task*/
     longint errors;
     check_digests();
     if (test_name == "l2l3") expect_that(tb.u_sb.dig_skipped > 0, "no digest record dropped");
@@ -136,6 +142,7 @@ module pzl_test
 
   // L2/L3 program, random gaps, credits and tready
   task automatic test_l2l3();
+    /*verilator no_inline_task*/
     start(256, 70, 40, 30, 60);
     u_prog.load_l2l3(1'b0, 16384, 4);
     tb.u_sb.new_program(LatShallow);
@@ -153,6 +160,7 @@ module pzl_test
 
   // deep parse: up to 13 tags, the last depth exceeding 16 transitions
   task automatic test_deep_parse();
+    /*verilator no_inline_task*/
     start(256, 100, 4, 0, 100);
     u_prog.load_l2l3(1'b1);
     tb.u_sb.new_program(LatDeep);
@@ -170,6 +178,7 @@ module pzl_test
 
   // packets cut inside an extracted field
   task automatic test_short();
+    /*verilator no_inline_task*/
     start();
     u_prog.load_l2l3(1'b0);
     tb.u_sb.new_program(LatShallow);
@@ -193,6 +202,7 @@ module pzl_test
 
   // TCAM miss, DEPTH in shallow mode, SHORT
   task automatic test_parse_errors();
+    /*verilator no_inline_task*/
     start(256, 100, 4, 10, 100);
     u_prog.load_l2l3(1'b0);
     tb.u_sb.new_program(LatShallow);
@@ -218,6 +228,7 @@ module pzl_test
 
   // byte count 0, above 256, above the packet length
   task automatic test_hdr_violation();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     start(256, 100, 4, 20, 100);
     u_prog.load_l2l3(1'b0);
@@ -257,6 +268,7 @@ module pzl_test
 
   // credits withheld, then returned a few at a time
   task automatic test_tm_backpressure();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     longint accepted_before;
     start(256, 100, 4, 0, 100, 1'b0);
@@ -296,6 +308,7 @@ module pzl_test
 
   // exact writes, moves and removals while packets look the keys up
   task automatic test_table_update();
+    /*verilator no_inline_task*/
     int unsigned removals = 0;
     start(256, 90, 20, 10, 100);
     // four rows per way in stage 1, so that inserts collide and keys move
@@ -340,6 +353,7 @@ module pzl_test
 
   // a read of every kind of entry and register
   task automatic test_reads();
+    /*verilator no_inline_task*/
     logic [CTRL_DATA_BITS-1:0] data;
     exact_entry_t e;
     vliw_slot_t slots[NUM_CONT];
@@ -432,6 +446,7 @@ module pzl_test
 
   // reset in mid-traffic, then an access on every port in the first clock after it
   task automatic test_reset();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     logic [ 1:0] wresp;
     logic [ 1:0] rresp;
@@ -480,6 +495,7 @@ module pzl_test
 
   // a flip under traffic, with the shadow written right behind it
   task automatic test_flip();
+    /*verilator no_inline_task*/
     start(256, 100, 10, 5, 100);
     u_prog.load_l2l3(1'b0);
     tb.u_sb.new_program(LatShallow);
@@ -508,6 +524,7 @@ module pzl_test
 
   // 20,000 back-to-back packets through 12 executing stages
   task automatic test_throughput();
+    /*verilator no_inline_task*/
     longint accept_span;
     longint out_gaps;
     start(512, 100, 16, 0, 100);
@@ -536,6 +553,7 @@ module pzl_test
 
   // worst program: deep parse, all stages, back-to-back and with gaps
   task automatic test_latency();
+    /*verilator no_inline_task*/
     start(256, 100, 4, 0, 100);
     u_prog.load_l2l3(1'b1);
     tb.u_sb.new_program(LatDeep);
@@ -555,6 +573,7 @@ module pzl_test
 
   // the program library's L2/L3 program with the packet files of the cases folder
   task automatic test_cases();
+    /*verilator no_inline_task*/
     pzl_programs_pkg::prog_t prog;
     pzl_programs_pkg::pzl_l2l3 tables;
     hdr_in_t headers[$];

@@ -102,6 +102,7 @@ function automatic int unsigned use_latency(bit [1:0] deps[NUM_STAGES], bit deep
 endfunction
 
 task automatic enable_ingress(input bit deep, input int unsigned first_table);
+  /*verilator no_inline_task*/
   tb.u_drv.wait_cmd_idle();
   tb.u_drv.wait_idle();
   tb.u_drv.set_ctrl(1'b0, deep, 4'(first_table));
@@ -312,6 +313,7 @@ function automatic pkt_desc_t tt_packet_desc();
 endfunction
 
 task automatic tt_traffic(input int unsigned n);
+  /*verilator no_inline_task*/
   for (int unsigned i = 0; i < n; i++) begin
     pkt_desc_t d;
     d = tt_packet_desc();
@@ -322,6 +324,7 @@ endtask
 // entries of an unchained stage from the pool, some invalid
 task automatic tt_unchained_entries(input int unsigned stage, input int unsigned count,
                                     input bit next_en = 1'b0);
+  /*verilator no_inline_task*/
   bit used[int];
   int unsigned n = 0;
   int unsigned key_bytes = (tt_len[stage] > TERN_HALF_BYTES) ? TERN_HALF_BYTES : tt_len[stage];
@@ -353,6 +356,7 @@ endtask
 // chained pairs: whole pairs, halves from two flows, and halves written one entry at a time
 task automatic tt_chained_entries(input int unsigned stage, input int unsigned count,
                                   output int unsigned written[$], output int unsigned singles[$]);
+  /*verilator no_inline_task*/
   bit used[int];
   int unsigned n = 0;
   int unsigned hi_bytes = tt_len[stage] - TERN_HALF_BYTES;
@@ -402,12 +406,14 @@ task automatic tt_chained_entries(input int unsigned stage, input int unsigned c
 endtask
 
 task automatic tt_row_data(input int unsigned stage);
+  /*verilator no_inline_task*/
   bit rows[int];
   rows = tt_rows[stage];
   foreach (rows[row]) u_mprog.ad_tags(stage, row);
 endtask
 
 task automatic tt_program();
+  /*verilator no_inline_task*/
   int unsigned singles2[$];
   int unsigned singles3[$];
   int unsigned singles9[$];
@@ -597,6 +603,7 @@ endtask
 // the test
 
 task automatic test_ternary();
+  /*verilator no_inline_task*/
   logic [31:0] status;
   start(512, 100, 8, 10, 100);
   obs_begin();
@@ -838,6 +845,7 @@ function automatic pkt_desc_t cm_packet_desc();
 endfunction
 
 task automatic cm_program();
+  /*verilator no_inline_task*/
   sel_list_t lo;
   sel_list_t hi;
   tern_entry_t e;
@@ -938,6 +946,7 @@ endtask
 
 // the other version of a target entry
 task automatic cm_commit(input int unsigned stage);
+  /*verilator no_inline_task*/
   bit chained;
   chained = stage == CmChained[0] || stage == CmChained[1];
   cm_version[stage] = !cm_version[stage];
@@ -946,6 +955,7 @@ task automatic cm_commit(input int unsigned stage);
 endtask
 
 task automatic test_ternary_commit();
+  /*verilator no_inline_task*/
   int unsigned order           [$];
   int unsigned full_from;
   bit          feeding;
@@ -1226,6 +1236,7 @@ function automatic obs_expect_t gw_expect(pkt_desc_t d);
 endfunction
 
 task automatic test_gateway();
+  /*verilator no_inline_task*/
   action_map_t map[NUM_ACTIONS];
   start(512, 100, 8, 10, 100);
   obs_begin();
@@ -1457,6 +1468,7 @@ endfunction
 
 // exact tables keyed on the previous stage's mark, written into both banks
 task automatic dep_template();
+  /*verilator no_inline_task*/
   int unsigned conts[$];
   conts = {DepChain, DepLast};
   for (int k = 0; k < NUM_STAGES; k++) conts.push_back(DepMark + k);
@@ -1503,6 +1515,7 @@ endtask
 
 // a program at idle: dependencies, then the banked registers and a flip
 task automatic dep_load(input dep_prog_t p, output int unsigned latency);
+  /*verilator no_inline_task*/
   tb.u_drv.set_ctrl(1'b0, dep_cur.deep, 4'(dep_cur.first));
   tb.u_drv.wait_cmd_idle();
   tb.u_drv.wait_idle();
@@ -1520,11 +1533,13 @@ task automatic dep_load(input dep_prog_t p, output int unsigned latency);
 endtask
 
 task automatic dep_write(input int unsigned stage, input bit [1:0] setting);
+  /*verilator no_inline_task*/
   tb.u_drv.wr(tb.u_drv.stage_addr(stage, SREG_DEPENDENCY), 32'(setting));
   if (stage % 4 == 1) tb.u_drv.rd_model(tb.u_drv.stage_addr(stage, SREG_DEPENDENCY));
 endtask
 
 task automatic dep_traffic(input int unsigned n);
+  /*verilator no_inline_task*/
   for (int unsigned i = 0; i < n; i++) begin
     pkt_desc_t d;
     d = u_mprog.plain_flow();
@@ -1551,6 +1566,7 @@ function automatic void dep_report_cov();
 endfunction
 
 task automatic test_dependencies();
+  /*verilator no_inline_task*/
   dep_prog_t programs[$];
   int unsigned spec[$];
   int measured[$];
@@ -1617,6 +1633,7 @@ endtask
 // refused dependency writes
 
 task automatic test_dep_refused();
+  /*verilator no_inline_task*/
   dep_prog_t   old_prog;
   dep_prog_t   new_prog;
   int unsigned old_latency;
@@ -1697,6 +1714,7 @@ task automatic test_dep_refused();
 endtask
 
 task automatic dispatch_match(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "ternary": test_ternary();

@@ -99,6 +99,7 @@ module pzl_test_prog
   endfunction
 
   task automatic load_parser();
+    /*verilator no_inline_task*/
     parser_entry_t e;
 
     // ethernet
@@ -145,6 +146,7 @@ module pzl_test_prog
                               input int unsigned key_len, input int unsigned miss_action,
                               input int unsigned miss_ad, input int unsigned hit_next,
                               input int unsigned miss_next, input int unsigned row_mask);
+    /*verilator no_inline_task*/
     tb.u_drv.stage_write(stage, SREG_TABLE_CTRL, {29'd0, kind, 1'b1});
     tb.u_drv.stage_write(stage, SREG_EXACT_KEY, 32'(key_len));
     tb.u_drv.stage_write(stage, SREG_NEXT_TABLE, {24'd0, 4'(miss_next), 4'(hit_next)});
@@ -159,6 +161,7 @@ module pzl_test_prog
   endtask
 
   task automatic key_select(input int unsigned stage, input int unsigned bytes[]);
+    /*verilator no_inline_task*/
     for (int j = 0; j < bytes.size(); j++) begin
       tb.u_drv.stage_write(stage, SREG_EXACT_KEY_SEL + 12'(4 * j), 32'(bytes[j]));
     end
@@ -170,6 +173,7 @@ module pzl_test_prog
 
   // the stage programs
   task automatic load_stages(input int unsigned row_mask_s1 = 11'h7FF);
+    /*verilator no_inline_task*/
     vliw_slot_t  slots[NUM_CONT];
     int unsigned next;
 
@@ -277,6 +281,7 @@ module pzl_test_prog
   endtask
 
   task automatic load_action_data();
+    /*verilator no_inline_task*/
     tb.u_drv.ad_write(4, 7, {160'd0, 32'hFFFF_0000, 64'd0});
     for (int i = 0; i < NumMacs; i++) begin
       tb.u_drv.ad_write(0, 16 + i, {192'd0, 32'hA000_0000 | 32'(i), 32'(i + 1)});
@@ -294,6 +299,7 @@ module pzl_test_prog
   endtask
 
   task automatic insert_entries(input int unsigned num_ips = NumIps);
+    /*verilator no_inline_task*/
     exact_entry_t e;
     bit placed;
     for (int i = 0; i < NumMacs; i++) begin
@@ -333,6 +339,7 @@ module pzl_test_prog
   endtask
 
   task automatic load_deparser();
+    /*verilator no_inline_task*/
     int unsigned conts[$];
     conts = '{
         H_BASE + 0,
@@ -364,6 +371,7 @@ module pzl_test_prog
   endtask
 
   task automatic load_digest(input int unsigned rate, input int unsigned burst);
+    /*verilator no_inline_task*/
     int unsigned list0[$];
     int unsigned list1[$];
     list0 = '{CDstIp, CDport, CProto};
@@ -381,6 +389,7 @@ module pzl_test_prog
   task automatic load_l2l3(input bit deep, input int unsigned rate = 65536,
                            input int unsigned burst = 16, input int unsigned row_mask_s1 = 11'h7FF,
                            input int unsigned num_ips = NumIps);
+    /*verilator no_inline_task*/
     load_parser();
     load_stages(row_mask_s1);
     load_action_data();

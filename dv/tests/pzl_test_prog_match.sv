@@ -28,6 +28,7 @@ module pzl_test_prog_match
   // deparser program
 
   task automatic load_observe(input int unsigned conts[$]);
+    /*verilator no_inline_task*/
     int unsigned bytes = 0;
     observe_list = conts;
     foreach (conts[i]) begin
@@ -149,6 +150,7 @@ module pzl_test_prog_match
 
   task automatic stage_put(input int unsigned stage, input logic [11:0] offset,
                            input logic [31:0] data);
+    /*verilator no_inline_task*/
     bit shadow;
     logic [31:0] held;
     shadow = !tb.u_drv.active_bank[stage];
@@ -163,6 +165,7 @@ module pzl_test_prog_match
                              input int unsigned hit_next, input int unsigned miss_next,
                              input int unsigned miss_action, input int unsigned miss_ad,
                              input int unsigned miss_res);
+    /*verilator no_inline_task*/
     stage_put(stage, SREG_TABLE_CTRL, {29'd0, kind, enable});
     stage_put(stage, SREG_NEXT_TABLE, {24'd0, 4'(miss_next), 4'(hit_next)});
     stage_put(stage, SREG_MISS_ACTION, {12'd0, 12'(miss_ad), 3'd0, 5'(miss_action)});
@@ -171,6 +174,7 @@ module pzl_test_prog_match
 
   task automatic tern_select(input int unsigned stage, input sel_list_t sel,
                              input int unsigned len);
+    /*verilator no_inline_task*/
     stage_put(stage, SREG_TERN_KEY, 32'(len));
     for (int j = 0; j < sel.size() && j < TERN_KEY_BYTES; j++)
       stage_put(stage, SREG_TERN_KEY_SEL + 12'(4 * j), 32'(sel[j]));
@@ -179,6 +183,7 @@ module pzl_test_prog_match
   task automatic exact_select(input int unsigned stage, input sel_list_t sel,
                               input int unsigned len, input bit [31:0] seed0,
                               input bit [31:0] seed1);
+    /*verilator no_inline_task*/
     stage_put(stage, SREG_EXACT_KEY, 32'(len));
     for (int j = 0; j < sel.size() && j < EXACT_KEY_BYTES; j++)
       stage_put(stage, SREG_EXACT_KEY_SEL + 12'(4 * j), 32'(sel[j]));
@@ -189,6 +194,7 @@ module pzl_test_prog_match
   endtask
 
   task automatic action_map(input int unsigned stage, input action_map_t map[NUM_ACTIONS]);
+    /*verilator no_inline_task*/
     for (int m = 0; m < NUM_ACTIONS / 4; m++) begin
       stage_put(stage, SREG_ACTION_MAP + 12'(4 * m), {map[4*m+3], map[4*m+2], map[4*m+1], map[4*m]
                 });
@@ -196,6 +202,7 @@ module pzl_test_prog_match
   endtask
 
   task automatic gateway(input int unsigned stage, input gw_cfg_t gw);
+    /*verilator no_inline_task*/
     stage_put(stage, SREG_GW_CTRL, {24'd0, gw.skip_next, 3'd0, gw.enable});
     stage_put(stage, SREG_GW_TABLE, gw.table_bits);
     for (int c = 0; c < GW_CMPS; c++) begin
@@ -212,6 +219,7 @@ module pzl_test_prog_match
   endfunction
 
   task automatic ad_tags(input int unsigned stage, input int unsigned row);
+    /*verilator no_inline_task*/
     logic [AD_W-1:0] data;
     for (int f = 0; f < AD_W / 32; f++) data[32*f+:32] = tag_value(stage, row, f);
     tb.u_drv.ad_write(stage, row, data);
@@ -220,6 +228,7 @@ module pzl_test_prog_match
   // action a of the stage writes field a of its action-data row into the container
   task automatic tag_instr(input int unsigned stage, input int unsigned action,
                            input int unsigned cont);
+    /*verilator no_inline_task*/
     vliw_slot_t slots[NUM_CONT];
     foreach (slots[i]) slots[i] = '0;
     slots[cont] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'(action));
@@ -230,12 +239,14 @@ module pzl_test_prog_match
 
   task automatic tern_write(input int unsigned stage, input int unsigned index,
                             input tern_entry_t e);
+    /*verilator no_inline_task*/
     tb.u_drv.table_write(stage, TBL_TCAM, 16'(index), CTRL_DATA_BITS'(e), 12);
     tern_shadow[stage][index] = e;
   endtask
 
   task automatic tern_pair_write(input int unsigned stage, input int unsigned pair,
                                  input tern_pair_t p);
+    /*verilator no_inline_task*/
     tern_entry_t e;
     tb.u_drv.table_write(stage, TBL_TCAM_PAIR, 16'(pair), CTRL_DATA_BITS'(p), 22);
     e.act = p.act;
@@ -249,6 +260,7 @@ module pzl_test_prog_match
 
   task automatic tern_read_check(input int unsigned stage, input int unsigned index,
                                  input bit clear = 1'b0);
+    /*verilator no_inline_task*/
     logic [CTRL_DATA_BITS-1:0] data;
     logic [CTRL_DATA_BITS-1:0] expected;
     tb.u_drv.table_read(stage, TBL_TCAM, 16'(index), 12, clear, data);
@@ -260,6 +272,7 @@ module pzl_test_prog_match
   endtask
 
   task automatic tern_pair_read_check(input int unsigned stage, input int unsigned pair);
+    /*verilator no_inline_task*/
     logic [CTRL_DATA_BITS-1:0] data;
     logic [CTRL_DATA_BITS-1:0] expected;
     tern_pair_t pair_data;

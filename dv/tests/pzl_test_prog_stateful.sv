@@ -111,6 +111,7 @@ module pzl_test_prog_stateful
 
   // deparser: the parsed headers, then every stateful output, flag and copy
   task automatic load_deparser();
+    /*verilator no_inline_task*/
     int unsigned conts[$];
     conts = '{
         H_BASE + 0,
@@ -146,6 +147,7 @@ module pzl_test_prog_stateful
                              input int unsigned hit_next, input int unsigned miss_next,
                              input int unsigned miss_action, input int unsigned miss_index,
                              input bit enable = 1'b1);
+    /*verilator no_inline_task*/
     tb.u_drv.stage_write(stage, SREG_TABLE_CTRL, {29'd0, kind, enable});
     tb.u_drv.stage_write(stage, SREG_NEXT_TABLE, {24'd0, 4'(miss_next), 4'(hit_next)});
     tb.u_drv.stage_write(stage, SREG_MISS_ACTION, {27'd0, 5'(miss_action)});
@@ -159,6 +161,7 @@ module pzl_test_prog_stateful
 
   // exact key of two bytes, the UDP source port
   task automatic sport_key(input int unsigned stage);
+    /*verilator no_inline_task*/
     tb.u_drv.stage_write(stage, SREG_EXACT_KEY, 32'd2);
     tb.u_drv.stage_write(stage, SREG_EXACT_KEY_SEL, 32'(phv_byte(CSport, 0)));
     tb.u_drv.stage_write(stage, SREG_EXACT_KEY_SEL + 12'h4, 32'(phv_byte(CSport, 1)));
@@ -171,6 +174,7 @@ module pzl_test_prog_stateful
   // a key entry, placed after the flip that makes the table active
   task automatic sport_entry(input int unsigned stage, input bit [15:0] sport,
                              input int unsigned action, input int unsigned res_idx);
+    /*verilator no_inline_task*/
     exact_entry_t e;
     bit           placed;
     e         = '0;
@@ -183,6 +187,7 @@ module pzl_test_prog_stateful
 
   task automatic map_action(input int unsigned stage, input int unsigned action,
                             input action_map_t entry);
+    /*verilator no_inline_task*/
     int unsigned first;
     amap[stage][action] = entry;
     first = action & ~3;
@@ -207,6 +212,7 @@ module pzl_test_prog_stateful
 
   task automatic salu_write(input int unsigned stage, input int unsigned salu,
                             input int unsigned instr, input salu_instr_t s);
+    /*verilator no_inline_task*/
     logic [11:0] base;
     base = SREG_SALU + 12'(64 * salu + 16 * instr);
     tb.u_drv.stage_write(stage, base, s.ctrl);
@@ -516,6 +522,7 @@ module pzl_test_prog_stateful
 
   // flags set by the VLIW from the SALU predicates of the same stage
   task automatic flag_action(input int unsigned stage, input int unsigned action);
+    /*verilator no_inline_task*/
     vliw_slot_t slots[NUM_CONT];
     foreach (slots[i]) slots[i] = '0;
     slots[flag_cont(stage, 0)] =
@@ -528,6 +535,7 @@ module pzl_test_prog_stateful
   // register, counter and meter rows through the control port
   task automatic row_write(input int unsigned stage, input table_e tbl, input int unsigned row,
                            input logic [METER_ROW_W-1:0] data);
+    /*verilator no_inline_task*/
     tb.u_drv.table_write(stage, tbl, 16'(row), CTRL_DATA_BITS'(data), table_words(tbl));
     written[stage][table_index(tbl)][row] = data;
   endtask
@@ -603,6 +611,7 @@ module pzl_test_prog_stateful
   endfunction
 
   task automatic compare_arrays();
+    /*verilator no_inline_task*/
     compare_rows    = 0;
     compare_bad     = 0;
     compare_nonzero = 0;
@@ -619,6 +628,7 @@ module pzl_test_prog_stateful
 
   // the rows the model saw updated, read through the control port and checked by the driver
   task automatic read_touched(output int unsigned reads);
+    /*verilator no_inline_task*/
     logic        [CTRL_DATA_BITS-1:0] data;
     int unsigned                      rows [$];
     reads = 0;

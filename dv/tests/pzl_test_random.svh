@@ -1261,6 +1261,7 @@ endfunction
 // loading through the control port
 
 task automatic rp_exact_insert(input int unsigned k, input exact_entry_t e, output bit placed);
+  /*verilator no_inline_task*/
   int way;
   int row;
   int entry;
@@ -1281,6 +1282,7 @@ task automatic rp_exact_insert(input int unsigned k, input exact_entry_t e, outp
 endtask
 
 task automatic rp_load();
+  /*verilator no_inline_task*/
   bit placed;
   foreach (rp_pentry[i]) tb.u_drv.parser_write(rp_pindex[i], rp_pentry[i]);
   tb.u_drv.wr(PARSER_BASE + 20'(PREG_CFG), {16'd0, rp_start_la, rp_start_state});
@@ -1309,6 +1311,7 @@ endtask
 
 // settings that change only while the pipeline is idle
 task automatic rp_idle_settings(input bit first_time);
+  /*verilator no_inline_task*/
   int unsigned latency;
   tb.u_drv.set_ctrl(1'b0, tb.u_sb.model.ctrl_deep, 4'(tb.u_sb.model.ctrl_first_table));
   tb.u_drv.wait_cmd_idle();
@@ -1367,6 +1370,7 @@ endfunction
 
 task automatic rp_read(input int unsigned k, input table_e tbl, input int unsigned addr,
                        input int unsigned words, input bit clear, input string kind);
+  /*verilator no_inline_task*/
   logic [CTRL_DATA_BITS-1:0] data;
   tb.u_drv.table_read(k, tbl, 16'(addr), words, clear, data);
   rp_count(kind);
@@ -1375,11 +1379,13 @@ endtask
 task automatic rp_write(input int unsigned k, input table_e tbl, input int unsigned addr,
                         input logic [CTRL_DATA_BITS-1:0] data, input int unsigned words,
                         input string kind);
+  /*verilator no_inline_task*/
   tb.u_drv.table_write(k, tbl, 16'(addr), data, words);
   rp_count(kind);
 endtask
 
 task automatic rp_op_exact();
+  /*verilator no_inline_task*/
   int k;
   int way;
   int row;
@@ -1474,6 +1480,7 @@ task automatic rp_op_exact();
 endtask
 
 task automatic rp_op_tern();
+  /*verilator no_inline_task*/
   int k;
   k = rp_stage_where(1);
   if (k < 0) return;
@@ -1513,6 +1520,7 @@ task automatic rp_op_tern();
 endtask
 
 task automatic rp_op_action();
+  /*verilator no_inline_task*/
   int unsigned k;
   int unsigned row;
   k   = $urandom_range(NUM_STAGES - 1, 0);
@@ -1551,6 +1559,7 @@ task automatic rp_op_action();
 endtask
 
 task automatic rp_op_state();
+  /*verilator no_inline_task*/
   int unsigned k;
   int unsigned n;
   int unsigned s;
@@ -1611,6 +1620,7 @@ endtask
 
 // a flip of some stages, and the new shadow of each written at once behind it
 task automatic rp_op_flip();
+  /*verilator no_inline_task*/
   bit [NUM_STAGES-1:0] mask;
   int unsigned list[$];
   mask = '0;
@@ -1673,6 +1683,7 @@ function automatic void rp_shadow_items(ref rp_prog_t p, input int unsigned k, i
 endfunction
 
 task automatic rp_ctrl_op();
+  /*verilator no_inline_task*/
   int unsigned pick;
   longint accepted_before;
   bit in_flight;
@@ -1691,6 +1702,7 @@ endtask
 
 // traffic, control and backpressure together
 task automatic rp_traffic(input int unsigned packets);
+  /*verilator no_inline_task*/
   bit feeding;
   feeding = 1'b1;
   rp_traffic_on = 1'b1;
@@ -1750,6 +1762,7 @@ endtask
 
 // a few entries of every table kind read back at rest
 task automatic rp_sweep();
+  /*verilator no_inline_task*/
   for (int k = 0; k < NUM_STAGES; k++) begin
     int way;
     int row;
@@ -1813,6 +1826,7 @@ always @(negedge tb.clk) begin
 end
 
 task automatic test_random_program();
+  /*verilator no_inline_task*/
   int unsigned reads;
   int unsigned packets;
   longint start_cycle;
@@ -1896,6 +1910,7 @@ task automatic test_random_program();
 endtask
 
 task automatic dispatch_random(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "random_program": test_random_program();

@@ -357,6 +357,7 @@ endfunction
 
 // program: parse graph, templates of every rewritten entry, emit list
 task automatic rw_load();
+  /*verilator no_inline_task*/
   for (int i = 0; i < rw_entry.size(); i++) tb.u_drv.parser_write(i, rw_entry[i]);
   for (int slot = 0; slot < RwSlots; slot++) begin
     for (int v = 0; v < 2; v++) begin
@@ -390,6 +391,7 @@ endfunction
 
 // parser staging words that software does not know to hold the value, then the commit
 task automatic rw_stage(parser_entry_t e);
+  /*verilator no_inline_task*/
   rw_words_t words;
   words = rw_pack(e);
   for (int w = 0; w < PARSER_ENTRY_WORDS; w++) begin
@@ -402,6 +404,7 @@ task automatic rw_stage(parser_entry_t e);
 endtask
 
 task automatic rw_stage_word2(parser_entry_t e);
+  /*verilator no_inline_task*/
   rw_words_t words;
   words = rw_pack(e);
   tb.u_drv.wr(PARSER_BASE + 20'(PREG_STAGING) + 20'h8, words[95:64]);
@@ -410,6 +413,7 @@ task automatic rw_stage_word2(parser_entry_t e);
 endtask
 
 task automatic rw_commit_write(int unsigned index, parser_entry_t e);
+  /*verilator no_inline_task*/
   rw_change_t c;
   longint     ring;
   c.index = index;
@@ -428,6 +432,7 @@ endtask
 
 // staging of the committed entry read back through PLOAD
 task automatic rw_readback(int unsigned slot);
+  /*verilator no_inline_task*/
   int unsigned   index;
   parser_entry_t e;
   rw_words_t     words;
@@ -444,6 +449,7 @@ endtask
 
 // one rewrite: the other version from its template or by staging writes, or the valid bit flipped
 task automatic rw_rewrite(int unsigned slot);
+  /*verilator no_inline_task*/
   int unsigned   index;
   int unsigned   pick;
   parser_entry_t e;
@@ -481,6 +487,7 @@ task automatic rw_rewrite(int unsigned slot);
 endtask
 
 task automatic rw_parser_writer(int unsigned commits);
+  /*verilator no_inline_task*/
   for (int n = 0; n < commits; n++) rw_rewrite(rw_rand(RwSlots));
   // every entry valid again, each in its current version
   for (int slot = 0; slot < RwSlots; slot++) begin
@@ -499,6 +506,7 @@ endtask
 
 // emit writes, spaced so that a packet meets only a few
 task automatic rw_emit_writer(int unsigned writes);
+  /*verilator no_inline_task*/
   for (int n = 0; n < writes; n++) begin
     int unsigned index;
     rw_change_t c;
@@ -524,6 +532,7 @@ task automatic rw_emit_writer(int unsigned writes);
 endtask
 
 task automatic rw_traffic();
+  /*verilator no_inline_task*/
   while (!rw_stop) begin
     while (tb.u_src.send_q.size() < 16) send(rw_packet());
     @(posedge tb.clk);
@@ -843,6 +852,7 @@ function automatic void rw_check(accepted_t a, tm_rx_t r);
 endfunction
 
 task automatic rw_checker();
+  /*verilator no_inline_task*/
   longint idle_start;
   idle_start = -1;
   forever begin
@@ -881,6 +891,7 @@ function automatic void rw_retire_all();
 endfunction
 
 task automatic rw_phase(string name, int unsigned commits, int unsigned emit_writes);
+  /*verilator no_inline_task*/
   longint start_cycle;
   rw_phase_name = name;
   rw_commits = 0;
@@ -1002,6 +1013,7 @@ endtask
 
 // back-to-back traffic through a parse graph and emit list rewritten entry by entry
 task automatic test_parser_rewrite();
+  /*verilator no_inline_task*/
   start(512, 100, 4, 0, 100);
   rw_make_graph();
   rw_make_emit();

@@ -15,6 +15,7 @@ localparam int unsigned ResIdxMax = (1 << RES_IDX_W) - 1;
 
 // reset, the parse graph and the deparser of the stateful programs
 task automatic stateful_start(input int unsigned gap_pct = 0);
+  /*verilator no_inline_task*/
   start(512, 100, 16, gap_pct, 100);
   u_prog.load_parser();
   u_sprog.load_deparser();
@@ -22,6 +23,7 @@ endtask
 
 // the ingress on once the flipped configuration and the row writes are in
 task automatic stateful_enable(input int unsigned first_table = 0);
+  /*verilator no_inline_task*/
   tb.u_drv.wait_cmd_idle();
   tb.u_drv.wait_idle();
   tb.u_drv.set_ctrl(1'b1, 1'b0, 4'(first_table));
@@ -32,6 +34,7 @@ endtask
 
 // every array row against the model, then the touched rows through the control port
 task automatic stateful_finish(input longint min_packets, input int unsigned first_table = 0);
+  /*verilator no_inline_task*/
   int unsigned reads;
   drain();
   tb.u_drv.set_ctrl(1'b0, 1'b0, 4'(first_table));
@@ -54,6 +57,7 @@ endtask
 
 // 20,000 back-to-back packets, all 24 SALUs on one index each, adding and comparing
 task automatic test_salu_throughput();
+  /*verilator no_inline_task*/
   int unsigned packets = 20000;
   int unsigned index           [NUM_STAGES];
   longint      out_span;
@@ -133,12 +137,14 @@ localparam int unsigned DistKeys = 8;
 localparam bit [15:0] DistKeyBase = 16'h5000;
 
 task automatic dist_packet(input int key);
+  /*verilator no_inline_task*/
   if (key >= 0) send(u_sprog.udp(DistKeyBase + 16'(key)));
   else if ($urandom_range(1, 0)) send(u_sprog.udp(16'h7000 + 16'($urandom_range(4095, 0))));
   else send(u_sprog.udp(DistKeyBase + 16'd6));
 endtask
 
 task automatic test_salu_distances();
+  /*verilator no_inline_task*/
   cell_width_e widths[DistStages][SALU_INSTRS] = '{
       '{CELL_8, CELL_8, CELL_16, CELL_32},
       '{CELL_16, CELL_16, CELL_8, CELL_64},
@@ -244,6 +250,7 @@ endtask
 localparam int unsigned RaceStages = 3;
 
 task automatic test_salu_ctrl_race();
+  /*verilator no_inline_task*/
   int unsigned used[RaceStages] = '{2, 6, 10};
   cell_width_e widths[RaceStages][NUM_SALU] = '{
       '{CELL_64, CELL_8},
@@ -354,6 +361,7 @@ localparam bit [15:0] MeterKeyBase = 16'h3000;
 localparam int unsigned MeterKeys = 6;
 
 task automatic meter_packet(ref longint pkts, ref longint bytes);
+  /*verilator no_inline_task*/
   hdr_in_t h;
   int unsigned key;
   key = $urandom_range(MeterKeys, 0);
@@ -367,6 +375,7 @@ task automatic meter_packet(ref longint pkts, ref longint bytes);
 endtask
 
 task automatic test_counters_meters();
+  /*verilator no_inline_task*/
   int unsigned pair0;
   int unsigned key_res[MeterKeys];
   longint sent_pkts = 0;
@@ -546,6 +555,7 @@ endtask
 
 // stages that do not run leave every cell unchanged
 task automatic test_stateful_idle();
+  /*verilator no_inline_task*/
   int unsigned res[NUM_STAGES];
   // SALU and instruction of the units the actions use
   int unsigned used[3][2] = '{'{0, 1}, '{1, 2}, '{0, 3}};
@@ -618,6 +628,7 @@ task automatic test_stateful_idle();
 endtask
 
 task automatic dispatch_stateful(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "salu_throughput": test_salu_throughput();
