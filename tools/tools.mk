@@ -23,12 +23,15 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib) \
   $(foreach m,$(MACRO_NAMES),$(ASAP7_LIB_DIR)/$(m).lib)
 
-# unit name, top, black boxes, output folder
-SYNTH_RUN = $(SYNTH_TOOL) --top $(2) $(foreach l,$(SYNTH_LIBS),--lib $(l)) --sdc $(SDC) \
-  --same-polarity --threads $(NPROC) -D PZL_RAM_MACROS --boxes-by-parameters $(foreach b,$(3),--blackbox $(b)) \
+# threads below the core count, leaving room for the simulations alongside
+SYNTH_THREADS ?= 6
+
+# unit name, top, black boxes, output folder, parameter settings (NAME=VALUE)
+SYNTH_RUN = $(SYNTH_TOOL) --top $(2) $(foreach g,$(5),-G $(g)) $(foreach l,$(SYNTH_LIBS),--lib $(l)) --sdc $(SDC) \
+  --same-polarity --threads $(SYNTH_THREADS) -D PZL_RAM_MACROS --boxes-by-parameters $(foreach b,$(3),--blackbox $(b)) \
   --stages $(4)/out/stages --stat $(4)/stat.txt -o $(4)/out/$(2).v -f $(TOP_F)
 
-SYNTH_REF = $(SYNTH_TOOL) ref --top $(2) $(foreach l,$(SYNTH_LIBS),--lib $(l)) -D PZL_RAM_MACROS --boxes-by-parameters \
+SYNTH_REF = $(SYNTH_TOOL) ref --top $(2) $(foreach g,$(5),-G $(g)) $(foreach l,$(SYNTH_LIBS),--lib $(l)) -D PZL_RAM_MACROS --boxes-by-parameters \
   $(foreach b,$(3),--blackbox $(b)) --findings $(4)/ref_findings.txt -o $(4)/out/ref.v -f $(TOP_F)
 
 # equivalence of the netlist with the rtl, run in the unit's folder
