@@ -88,7 +88,11 @@ include dv/verilator.mk
 
 # synthesis and equivalence, per unit and for the rest of the top
 
-synth: $(SYNTH_UNITS:%=$(BUILD)/synth/%/equiv.done) $(BUILD)/synth/$(TOP)/equiv.done
+# One unit at a time, whatever -j says, because synthesis of the top or the stage
+# takes 8 to 11 GB and their equivalence checks 11 GB or more. The stage runs last.
+SYNTH_ORDER := pzl_parser_engine pzl_parser_config $(TOP) pzl_stage pzl_stage_id1
+
+synth: $(foreach unit,$(SYNTH_ORDER),.WAIT $(BUILD)/synth/$(unit)/equiv.done)
 
 # unit, black boxes
 define synth_rules
@@ -105,6 +109,20 @@ endef
 
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_rules,$(unit),)))
 $(eval $(call synth_rules,$(TOP),$(SYNTH_UNITS)))
+
+# stages 1 to 11 take their entry slot through the dependency select, which
+# stage 0 does not have, so the stage is built a second time as stage 1
+STAGE_VARIANT := $(BUILD)/synth/pzl_stage_id1
+
+$(STAGE_VARIANT)/out/pzl_stage.v: | synth-inputs
+	@mkdir -p $(@D)
+	$(call SYNTH_REF,pzl_stage,pzl_stage,,$(STAGE_VARIANT),STAGE_ID=1)
+	$(call SYNTH_RUN,pzl_stage,pzl_stage,,$(STAGE_VARIANT),STAGE_ID=1) 2>&1 | tee $(STAGE_VARIANT)/synth.log
+
+$(STAGE_VARIANT)/equiv.done: $(STAGE_VARIANT)/out/pzl_stage.v
+	$(call EQUIV_JOB,pzl_stage,pzl_stage,,$(STAGE_VARIANT))
+	$(call EQUIV_RUN,pzl_stage,pzl_stage,,$(STAGE_VARIANT))
+	touch $@
 
 .PHONY: synth-inputs
 synth-inputs:
