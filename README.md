@@ -45,7 +45,11 @@ header `sw/pzl_regs.h`.
 - Deparser with a 128-entry emit program and the metadata word; digests of 8
   types with a token-bucket limiter and a 16-record FIFO.
 - AXI4-Lite control port with indirect table access, posted writes, reads and
-  read-and-clear in stream order, held writes, and a configuration ring.
+  read-and-clear in stream order, held writes, and a configuration ring. A
+  command costs one header clock (two behind a read-and-clear).
+- Error status with a counter per source (refused, unclaimed, credit
+  overflow, bad header, bad command, bad access), digest drop counters in the
+  digest unit, and a level interrupt with an enable per source.
 - Initialization of every RAM row after reset.
 
 ## Running
@@ -62,10 +66,12 @@ without latches, combinational loops, or undriven or multiply driven nets.
 `make test` runs every test in `dv/tests.mk` in the simulator, one process per
 core, and ends with a line `N passed, M failed`. Tests listed in
 `dv/known_failing.txt` run and are reported, but do not fail the target.
-`make mutants` runs the mutant table. `make synth` synthesizes the stage, the
-parser engine and entry store, and the rest of the top at the ASAP7 slow
-corner and proves each netlist equal to its RTL. `make help` lists all
-targets. The commands of the simulator, synthesis, router and equivalence
+`make mutants` runs the mutant table. `make synth` synthesizes the parser
+engine and entry store, the rest of the top, and the stage as stage 0 and as
+stage 1, at the ASAP7 slow corner, and proves each netlist equal to its RTL.
+`make vl-test` runs the tests in Verilator from one build per file list, and
+`make coverage` does the same with line, branch and toggle coverage of
+`rtl/`. `make help` lists all targets. The commands of the simulator, synthesis, router and equivalence
 checker are in `tools/` (see `tools/README.rst`).
 
 ## Measured results
@@ -76,23 +82,27 @@ checker are in `tools/` (see `tools/README.rst`).
 | Back-to-back headers, 12 stages, all 24 SALUs on one index every clock | 20,000 with no bubble | 20,000 in 20,000 clocks, 0 stalls, 0 bubbles | `make test` (`top_salu_throughput`) |
 | Latency, deep parse, all stages match-dependent | constant, 160 or less | 156 for every packet | `make test` (`top_latency`) |
 | Latency over the programs of `top_dependencies` | constant per program, 160 or less | 48 (shallow, stages 1 to 11 none) to 156 (deep, all match), each equal to the formula for every packet | `make test` (`top_dependencies`) |
-| Ternary commits under full traffic, 12 stages | one per 64 clocks, no torn lookup | 368 commits (chained and unchained) at 13.1 clocks each on average and at most 49, 0 torn lookups in 4,845 packets | `make test` (`top_ternary_commit`) |
-| Stage at 2.778 ns, slow corner | met | met with 46 ps by the layout estimate; 1,482,559 cells, 151,945 registers | synthesis command of `make synth` for the stage, run alone (see below) |
-| Parser engine at 2.778 ns, slow corner | met | met with 8 ps by the layout estimate; 279,495 cells | `make synth` |
-| Parser entry store | met | met with 2 ps by the layout estimate; 377,354 cells | `make synth` |
-| Rest of the top (stages and parser units as black boxes) | met | met with 9 ps by the layout estimate; 1,060,132 cells | `make synth` |
+| Ternary commits under full traffic, 12 stages | one per 64 clocks, no torn lookup | 368 commits (chained and unchained) at 13.1 clocks each on average and at most 49, 0 torn lookups in 5,213 packets | `make test` (`top_ternary_commit`) |
+| Parse entry commits and emit writes under back-to-back traffic | every packet uses whole entries | 2,259 commits and 750 emit writes over two seeds, 157,531 packets, each equal to the model under whole old or whole new entries | `make test` (`top_parser_rewrite`, `top_parser_rewrite_s2`) |
+| Stage 0 at 2.778 ns, slow corner | met | met with 52 ps by the layout estimate; 1,480,760 cells, 151,945 registers; netlist proved equal to the RTL | `make synth` (stage step) |
+| Stages 1 to 11 (stage built with `STAGE_ID` 1) | met | met with 8 ps; 1,173,811 cells, 156,979 registers; netlist proved equal to the RTL | `make synth` (stage-1 step) |
+| Parser engine | met | met with 8 ps; 279,495 cells; proved equal | `make synth` |
+| Parser entry store | met | met with 18 ps; 379,457 cells; proved equal | `make synth` |
+| Rest of the top (stages and parser units as black boxes) | met | met with 9 ps; 1,066,520 cells, 153,728 registers; proved equal | `make synth` (top step) |
 | Mutants | every row killed, at most 2 waived | 54 rows: 49 killed, 5 waived as equivalent | `make mutants` |
 
-The synthesis margins are the synthesis tool's own estimate of the layout. The
-stage figure is from the stage's synthesis command of `make synth`, run on its
-own for the current RTL; `make synth` as a whole (all units, the rest of the
-top and the equivalence checks) has not been rerun since the ternary block,
-gateway, SALUs, counters and meters were added, and the parser and rest-of-top
-figures are from before that. The stage's latest path runs through SALU 1's
-forwarding select, cell extract, adder and predicate. The units were also
-synthesized alone: SALU met with 16 ps (netlist proved equal to the RTL),
-ternary block with 1 ps, counters with 24 ps and meters with 2 ps. The design
-has not been placed and routed, and no timing after layout exists.
+The synthesis margins are the synthesis tool's own estimate of the layout.
+`make synth` runs its units one at a time, because the stage and the top each
+take 11 to 14 GB in synthesis or in the equivalence check; each step took 1 to
+6 minutes of synthesis and 1 to 18 minutes of proof on this machine. The
+figures come from the steps' own make targets run one after another on the
+current RTL, not from one call of `make synth`. The
+stage is built twice because stage 0 has no dependency select at its entry;
+stages 1 to 11 missed by 4.7 ns in the gateway's container-valid read until
+it was rewritten as an indexed read. The units were also synthesized alone:
+SALU met with 16 ps (netlist proved equal to the RTL), ternary block with 1 ps,
+counters with 24 ps and meters with 2 ps. The design has not been placed and
+routed, and no timing after layout exists.
 
 ## Known issues
 
@@ -102,19 +112,19 @@ has not been placed and routed, and no timing after layout exists.
   `dv/mutants/waived.tsv`; M46, M52 and M54 are waived on that argument, not
   on an equivalence proof (an equivalence run of each did not finish in the
   time given to it).
-- `make synth` has not been rerun as a whole with the new stage units, so the
-  whole design has not been timed at once and the stage netlist has not been
-  proved equal to its RTL. The stage meets 2.778 ns by its own synthesis
-  estimate.
+- The whole design is timed unit by unit, not at once: each unit is timed
+  against the port budgets of `syn/pzl.sdc`, and the top sees the stages and
+  parser units as black boxes. A stage's output leaves through unregistered
+  merge logic and the next stage's entry decode is unregistered too, so the
+  stage-to-stage path is checked only as the sum of two budgets. Several
+  margins are 6 to 18 ps.
+- The synthesis rule's netlist does not depend on the RTL files, so after an
+  RTL change `make synth` needs a new `BUILD` folder (or the old one removed).
 - The SALU's one-clock loop holds, besides one add or compare and the select,
   the cell extract shifter and the merge of the new cell into its row. It
   meets the clock in synthesis, with little margin.
-- A control slot costs two header clocks, not one: the ingress reserves the
-  clock after a control request for a following request, and an isolated
-  command leaves that clock idle. One ternary commit per 64 clocks therefore
-  costs about 3 % of header clocks rather than 1.6 %.
-- `rtl/stage/pzl_stage.sv` is about 970 lines, above the house limit of about
-  600 lines of logic per file.
+- `rtl/stage/pzl_stage.sv` is still the largest stage file, at about 540
+  lines, because the four stateful units stay directly under the stage.
 - `make pnr` and `make formal` have not been run; no formal properties are
   written yet. `make coverage` has not been run on the current design, and
   the top-level tests run in CI in the team's simulator only.
@@ -133,10 +143,16 @@ has not been placed and routed, and no timing after layout exists.
   only in the digest unit bench.
 - A ring transaction has no time-out; the ring is a closed loop of registers,
   so one cannot be lost short of a fault.
-- Not exercised: the `REFUSED` counter at saturation, credit overflow at the
-  top level, parser entry and emit entry writes under traffic at the top
-  level (the parser bench covers entry commits under traffic), and reset in
-  mid-traffic with every feature on.
+- Not exercised: the `REFUSED`, `UNCLAIMED`, `CREDIT_OVF`, `BAD_HDR` and
+  `BAD_CMD` counters at saturation at the top level (the control-register
+  unit bench drives each to 65,535; `top_errors` does so for `BAD_ACCESS`
+  only), and a counter cleared in the clock of its error at the top level,
+  whose clock the ports do not show.
+- `top_reset_traffic` resets once in mid-traffic per seed, then during and
+  just after initialization; the full register and table check runs after
+  the last of the three. Its last program runs 600 packets.
+- Mutant rows M22 and M48 are the same fault on the same line, named with two
+  different tests.
 - `top_random_program` reaches into members of the model class and the
   driver's shadow tables directly; it does not change parser, emit or digest
   registers under traffic, whose order the specification leaves free.
