@@ -89,7 +89,7 @@ checker are in `tools/` (see `tools/README.rst`).
 | Parser engine | met | met with 8 ps; 279,495 cells; proved equal | `make synth` |
 | Parser entry store | met | met with 18 ps; 379,457 cells; proved equal | `make synth` |
 | Rest of the top (stages and parser units as black boxes) | met | met with 9 ps; 1,066,520 cells, 153,728 registers; proved equal | `make synth` (top step) |
-| Mutants | every row killed, at most 2 waived | 54 rows: 49 killed, 5 waived as equivalent | `make mutants` |
+| Mutants | every row killed, at most 2 waived | 68 rows: 63 killed, 5 waived as equivalent (three of them proved) | `make mutants` |
 
 The synthesis margins are the synthesis tool's own estimate of the layout.
 `make synth` runs its units one at a time, because the stage and the top each
@@ -107,11 +107,11 @@ routed, and no timing after layout exists.
 ## Known issues
 
 - More mutants are waived than the limit of two: M11, M30, M46, M52 and M54
-  are loop bounds moved one past the end of an array, which the simulator
-  ignores, so no test can see them. The reasons are in
-  `dv/mutants/waived.tsv`; M46, M52 and M54 are waived on that argument, not
-  on an equivalence proof (an equivalence run of each did not finish in the
-  time given to it).
+  are loop bounds moved one past the end of an array, which no test can see.
+  M46, M52 and M54 are proved equivalent to the design by
+  `dv/mutants/prove_equivalent.py` (Yosys equivalence with induction, every
+  output and register, all twelve stage indices for M54); M11 and M30 are
+  waived on the argument in `dv/mutants/waived.tsv` only.
 - The whole design is timed unit by unit, not at once: each unit is timed
   against the port budgets of `syn/pzl.sdc`, and the top sees the stages and
   parser units as black boxes. A stage's output leaves through unregistered
