@@ -190,3 +190,30 @@ failing case, its severity, the fix, and the test or run that covers it.
      - The match fields are written one clock before the action fields.
      - ``parser`` unit bench (an entry rewritten 300 times under
        back-to-back traffic, every packet one whole version).
+   * - D-5
+     - Found in synthesis. Stages 1 to 11 select their entry slot by the
+       dependency setting, which stage 0 lacks, and there the gateway's
+       container-valid read, an and-or over 224 containers, missed the clock
+       by 4.7 ns. Synthesis of stage 0 alone did not show it.
+     - timing
+     - The valid bit is an indexed read of the valid vector padded to 256
+       bits; ``make synth`` builds the stage as stage 0 and as stage 1.
+     - ``make synth`` (stage-1 step, met with 8 ps); ``gateway`` and
+       ``top_gateway``.
+   * - D-6
+     - Found during review. The ingress reserved the clock after each control
+       request for a following one, so an isolated command cost two header
+       clocks.
+     - throughput
+     - After initialization a taken request frees the next clock; init slots
+       stay back to back.
+     - ``ingress`` unit bench (one header clock per command under full
+       header pressure); ``top_ternary_commit`` (header stalls during the
+       commits halved, 736 to 368).
+   * - D-7
+     - Found by a top-level test. A one-clock reset with slots in flight made
+       the stage's dependency check fire, because the check compared the
+       setting across the reset.
+     - false alarm
+     - The check skips the clock after reset.
+     - ``top_reset_traffic`` (one-clock resets on odd seeds).

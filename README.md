@@ -89,6 +89,8 @@ checker are in `tools/` (see `tools/README.rst`).
 | Parser engine | met | met with 8 ps; 279,495 cells; proved equal | `make synth` |
 | Parser entry store | met | met with 18 ps; 379,457 cells; proved equal | `make synth` |
 | Rest of the top (stages and parser units as black boxes) | met | met with 9 ps; 1,066,520 cells, 153,728 registers; proved equal | `make synth` (top step) |
+| Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
+| Verilation of the top-level testbench | | 353 s with optimization, one build for every top-level test | `make vl-test` |
 | Mutants | every row killed, at most 2 waived | 68 rows: 63 killed, 5 waived as equivalent (three of them proved) | `make mutants` |
 
 The synthesis margins are the synthesis tool's own estimate of the layout.
@@ -126,8 +128,20 @@ routed, and no timing after layout exists.
 - `rtl/stage/pzl_stage.sv` is still the largest stage file, at about 540
   lines, because the four stateful units stay directly under the stage.
 - `make pnr` and `make formal` have not been run; no formal properties are
-  written yet. `make coverage` has not been run on the current design, and
-  the top-level tests run in CI in the team's simulator only.
+  written yet.
+- The top-level tests run in CI in the team's simulator only. In Verilator
+  the top-level testbench verilates in about 6 minutes, but one C++ file of
+  the test module takes over 30 minutes to compile on one core, and the
+  design alone is about 300 MB of C++ because all 12 stages are flattened.
+  Only `top_short`, `top_l2l3`, `top_deep_parse` and `top_parse_errors` have
+  run in Verilator (all pass); the others have not. The coverage run of the
+  whole suite misses its 30 minutes after two attempts (unoptimized
+  verilation first, then optimized verilation with test tasks out of line);
+  toggle coverage triples the generated code.
+- The tasks of `top_errors` and `top_reset_traffic` are not kept out of line
+  for Verilator: with the out-of-line mark the team's simulator fell back to
+  a much slower mode on `top_errors`, and Verilator refuses a `force` inside
+  an out-of-line task.
 - In `make synth` the parser engine is synthesized and proved at its default
   parameter; engine 0, which applies no extractions, is proved only as part of
   the top at its pins.
