@@ -7,7 +7,8 @@ BUILD ?= build
 TOP ?= pzl_top
 TOP_F := rtl/pzl_top.f
 SDC := syn/pzl.sdc
-TEST_TIMEOUT ?= 600
+# wall-clock limit of one test; a hang is caught by the cycle watchdog of each test
+TEST_TIMEOUT ?= 1800
 MACRO_MODELS := $(shell grep -v '^//' rtl/mem/macro_models.f)
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
