@@ -117,8 +117,10 @@ A slice is accepted on a clock edge where ``i_hdr_valid`` and
 depends on ``i_hdr_valid`` in the same clock. The source may raise
 ``i_hdr_valid`` at any time and need not hold it. ``o_hdr_ready`` is low while
 the block is in reset, before initialization is done, while the ingress is
-disabled (``CTRL.enable`` = 0), while the block holds no TM credit, and in the
-clocks that the pipeline gives to a control slot or a parser re-entry.
+disabled (``CTRL.enable`` = 0), while the block holds no TM credit, in the
+clocks that the pipeline gives to a control slot or a parser re-entry, and
+while a change of parse depth or dependency takes effect (see `Refused
+operations`_).
 
 Accepting a header takes one credit. The ingress then writes the intrinsic
 metadata into the PHV: the timestamp, the meter time, the ingress port, the
@@ -1025,7 +1027,8 @@ Global registers (``0x00000``):
 ``STATUS.idle`` is set when no slot of any kind is in the pipeline and
 ``o_hdr_ready`` is low, so that no header can be accepted in the same clock.
 Software disables the ingress and waits for ``idle`` before changing the parse
-depth or a dependency setting.
+depth or a dependency setting, because with the ingress enabled
+``o_hdr_ready`` is high in most clocks and the change is refused.
 
 Indirect table access
 ---------------------
@@ -1163,8 +1166,23 @@ Refused operations
 ------------------
 
 A write to ``CTRL`` that would change ``deep``, or any write to a stage's
-``DEPENDENCY``, while the pipeline is not idle is refused: nothing changes, the answer is SLVERR,
-``ERR_STATUS.refused`` is set and ``REFUSED`` counts it.
+``DEPENDENCY``, is checked against ``STATUS.idle`` in its check clock, the
+clock of the later of its address and data handshakes. If the pipeline is
+not idle in that clock, the write is refused: nothing changes, the answer is
+SLVERR, ``ERR_STATUS.refused`` is set and ``REFUSED`` counts it.
+
+A write that passes the check goes ahead and its answer is OKAY. A
+``DEPENDENCY`` write then travels the configuration ring, so it reaches the
+stages some clocks later and its response comes about 20 clocks after the
+check clock (more while ring reads are waiting, which go first). To keep
+every header under one setting, ``o_hdr_ready`` is low in every clock from
+the check clock up to and including the first clock in which
+``o_axil_bvalid`` is high for that write. This holds for a ``CTRL`` write that
+changes ``deep`` too, whose response comes in the clock after its check
+clock. A header offered in these clocks waits, as it does behind a control
+slot, and no control slot enters the pipeline in them either. The first
+header accepted after the write runs under the new setting in every stage and
+in the parser.
 
 Configuration ring
 ------------------
@@ -1454,6 +1472,10 @@ Requests that meet
      - Held until busy clears.
    * - A change of parse depth or dependency with slots in flight
      - Refused (SLVERR, error bit, counter).
+   * - A header offered while an accepted change of parse depth or
+       dependency takes effect
+     - The header waits (``o_hdr_ready`` low) from the write's check clock
+       through the first clock of its write response.
    * - A credit returned in the clock a header is accepted
      - Both counted; the credit count changes by zero.
    * - A digest record and a full FIFO or an empty bucket
