@@ -34,6 +34,7 @@ module pzl_csr
     output logic       o_deep,
     output logic [3:0] o_first_table,
     output logic       o_init_done,
+    output logic       o_setting_hold,
 
     // control slots
     output logic      o_ctrl_req_valid,
@@ -190,6 +191,7 @@ module pzl_csr
       .o_enable         (o_enable),
       .o_deep           (o_deep),
       .o_first_table    (o_first_table),
+      .o_setting_hold   (o_setting_hold),
       .o_irq            (o_irq)
   );
 

@@ -38,6 +38,8 @@ module pzl_csr_cmd
     input  ctrl_req_t i_ctrl_ret
 );
 
+  localparam int unsigned STAGING_IDX_W = $clog2(STAGING_WORDS);
+
   // command registers
   logic     [STAGING_WORDS-1:0][31:0] staging_r;
   ctrl_op_e                           op_r;
@@ -59,6 +61,7 @@ module pzl_csr_cmd
   logic                               ret_op_read;
   logic                               ret_done;
   logic                               ret_unclaimed;
+  logic     [STAGING_IDX_W-1:0]       staging_rd_idx;
 
   assign new_op = i_wdata[CMD_OP_LSB+:3];
 
@@ -162,7 +165,8 @@ module pzl_csr_cmd
   end
 
   // register views
-  assign o_staging_rdata = staging_r[i_staging_rd_idx];
+  assign staging_rd_idx  = (32'(i_staging_rd_idx) < STAGING_WORDS) ? i_staging_rd_idx : '0;
+  assign o_staging_rdata = staging_r[staging_rd_idx];
   always_comb begin
     o_cmd = '0;
     o_cmd[CMD_OP_LSB+:3] = op_r;
@@ -193,6 +197,10 @@ module pzl_csr_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_staging_we |-> (32'(i_staging_idx) < STAGING_WORDS))
   else $error("pzl_csr_cmd: staging index out of range");
+
+  a_staging_read_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(staging_rd_idx) < STAGING_WORDS)
+  else $error("pzl_csr_cmd: staging read index out of range");
 
   a_pending_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> busy_r)

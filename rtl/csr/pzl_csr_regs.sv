@@ -60,6 +60,7 @@ module pzl_csr_regs
     output logic       o_enable,
     output logic       o_deep,
     output logic [3:0] o_first_table,
+    output logic       o_setting_hold,
     output logic       o_irq
 );
 
@@ -114,47 +115,53 @@ module pzl_csr_regs
   endfunction
 
   // global registers
-  logic                                enable_r;
-  logic                                deep_r;
-  logic    [         3:0]              first_table_r;
-  logic    [ERR_BITS-1:0]              err_r;
-  logic    [ERR_BITS-1:0]              err_set;
-  logic    [ERR_BITS-1:0]              err_clear;
-  logic    [ERR_BITS-1:0]              irq_en_r;
-  logic    [COUNTERS-1:0][COUNT_W-1:0] count_r;
-  logic    [COUNTERS-1:0][  COUNT_W:0] count_sum;
-  logic    [COUNTERS-1:0][COUNT_W-1:0] count_nxt;
-  logic    [COUNTERS-1:0][ INCR_W-1:0] count_incr;
-  logic    [COUNTERS-1:0]              count_clear;
-  logic    [ COUNT_W-1:0]              in_flight_r;
-  logic    [        31:0]              pkt_in_r;
-  logic    [        31:0]              pkt_out_r;
-  logic                                idle;
+  logic                                   enable_r;
+  logic                                   deep_r;
+  logic    [            3:0]              first_table_r;
+  logic    [   ERR_BITS-1:0]              err_r;
+  logic    [   ERR_BITS-1:0]              err_set;
+  logic    [   ERR_BITS-1:0]              err_clear;
+  logic    [   ERR_BITS-1:0]              irq_en_r;
+  logic    [   COUNTERS-1:0][COUNT_W-1:0] count_r;
+  logic    [   COUNTERS-1:0][  COUNT_W:0] count_sum;
+  logic    [   COUNTERS-1:0][COUNT_W-1:0] count_nxt;
+  logic    [   COUNTERS-1:0][ INCR_W-1:0] count_incr;
+  logic    [   COUNTERS-1:0]              count_clear;
+  logic    [    COUNT_W-1:0]              in_flight_r;
+  logic    [           31:0]              pkt_in_r;
+  logic    [           31:0]              pkt_out_r;
+  logic                                   idle;
 
   // write path
-  decode_t                             wr_dec;
-  logic                                wr_ring_started_r;
-  logic                                ctrl_we;
-  logic                                irq_en_we;
-  logic                                refused;
-  logic                                bad_cmd;
-  logic                                wr_bad_access;
-  logic                                cmd_hold;
-  logic                                flip_hold;
-  logic                                cmd_ok;
-  logic    [         2:0]              cmd_op;
-  logic    [         3:0]              cmd_table;
-  logic    [         3:0]              cmd_stage;
+  decode_t                                wr_dec;
+  logic                                   wr_ring_started_r;
+  logic                                   ctrl_we;
+  logic                                   irq_en_we;
+  logic                                   refused;
+  logic                                   bad_cmd;
+  logic                                   wr_bad_access;
+  logic                                   cmd_hold;
+  logic                                   flip_hold;
+  logic                                   cmd_ok;
+  logic    [            2:0]              cmd_op;
+  logic    [            3:0]              cmd_table;
+  logic    [            3:0]              cmd_stage;
+
+  // setting changes and guarded indices
+  logic    [STAGE_IDX_W-1:0]              flip_stage;
+  logic                                   depth_change;
+  logic                                   dependency_write;
+  logic                                   setting_hold;
 
   // read path
   // the stage fields of the read decode are unused, because reads are never held
   /* verilator lint_off UNUSEDSIGNAL */
-  decode_t                             rd_dec;
+  decode_t                                rd_dec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                rd_ring_started_r;
-  logic    [        31:0]              global_rdata;
-  logic                                global_rd_ok;
-  logic                                rd_bad_access;
+  logic                                   rd_ring_started_r;
+  logic    [           31:0]              global_rdata;
+  logic                                   global_rd_ok;
+  logic                                   rd_bad_access;
 
   assign idle = (in_flight_r == '0) && !i_hdr_ready && !i_ctrl_req_valid;
 
@@ -169,8 +176,20 @@ module pzl_csr_regs
   assign cmd_hold = i_cmd_busy || !i_init_done;
 
   assign wr_dec = decode(i_wr_addr);
+
+  // the mask has a bit per stage only, so a stage number past the last one reads bit 0
+  assign flip_stage = wr_dec.stage ? wr_dec.stage_idx : '0;
   assign flip_hold = wr_dec.stage && (wr_dec.offset < SREG_BANKED_END) && i_flip_pending &&
-      i_flip_mask[wr_dec.stage_idx];
+      i_flip_mask[flip_stage];
+
+  // A checked change of parse depth or dependency keeps headers out until the
+  // write has reached every stage. The ring write is checked again in every
+  // clock that it waits for the ring, and the hold keeps it idle meanwhile.
+  assign depth_change = wr_dec.global_reg && (wr_dec.offset == REG_CTRL) &&
+      (i_wr_data[CTRL_DEEP_BIT] != deep_r);
+  assign dependency_write = wr_dec.stage && (wr_dec.offset == SREG_DEPENDENCY);
+  assign setting_hold = i_wr_valid && (depth_change || dependency_write) &&
+      (wr_ring_started_r || ((i_wr_strb == 4'hF) && idle));
 
   // write decisions
   always_comb begin
@@ -260,7 +279,7 @@ module pzl_csr_regs
 
   // read decisions
   assign rd_dec = decode(i_rd_addr);
-  assign o_staging_rd_idx = rd_dec.staging_idx;
+  assign o_staging_rd_idx = rd_dec.staging ? rd_dec.staging_idx : '0;
 
   always_comb begin
     global_rdata = '0;
@@ -410,10 +429,11 @@ module pzl_csr_regs
     end
   end
 
-  assign o_enable      = enable_r;
-  assign o_deep        = deep_r;
-  assign o_first_table = first_table_r;
-  assign o_irq         = i_rst_n & (|(err_r & irq_en_r));
+  assign o_enable       = enable_r;
+  assign o_deep         = deep_r;
+  assign o_first_table  = first_table_r;
+  assign o_setting_hold = setting_hold;
+  assign o_irq          = i_rst_n & (|(err_r & irq_en_r));
 
 `ifndef SYNTHESIS
   a_retire_in_flight :
@@ -430,6 +450,39 @@ module pzl_csr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_cmd_we || o_cmd_addr_we || o_staging_we) |-> !cmd_hold)
   else $error("pzl_csr_regs: command register written while held");
+
+  a_flip_stage_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(flip_stage) < NUM_STAGES)
+  else $error("pzl_csr_regs: flip mask read past the last stage");
+
+  a_staging_read_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_staging_rd_idx) < STAGING_WORDS)
+  else $error("pzl_csr_regs: staging read index past the last word");
+
+  // header hold of a parse depth or dependency change
+  a_setting_hold_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setting_hold |-> (in_flight_r == '0) && !i_ctrl_req_valid && !i_slot_admit)
+  else $error("pzl_csr_regs: slot in the pipeline while a setting change is held");
+
+  a_setting_hold_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setting_hold |-> !refused && !(o_wr_done && (o_wr_resp != RESP_OKAY)))
+  else $error("pzl_csr_regs: setting change held and refused together");
+
+  a_setting_hold_to_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setting_hold && !o_wr_done |=> setting_hold)
+  else $error("pzl_csr_regs: setting hold released before the write was answered");
+
+  a_dependency_write_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ring_wr_req && dependency_write |-> setting_hold)
+  else $error("pzl_csr_regs: dependency write sent to the ring without the header hold");
+
+  a_deep_change_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_we && depth_change |-> setting_hold)
+  else $error("pzl_csr_regs: parse depth changed without the header hold");
 
   a_deep_stable_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_flight_r != '0) |=> $stable(deep_r))

@@ -18,6 +18,7 @@ module pzl_ingress
     // control plane
     input  logic                     i_enable,
     input  logic                     i_init_done,
+    input  logic                     i_setting_hold,
     input  logic      [         3:0] i_first_table,
     input  logic                     i_ctrl_req_valid,
     input  ctrl_req_t                i_ctrl_req,
@@ -139,7 +140,7 @@ module pzl_ingress
   assign ctrl_slot_nxt = i_ctrl_req_valid & !(ctrl_take & i_init_done) & !claim_next_clock &
       !clear_gap;
   assign hdr_ready_nxt = i_enable & i_init_done & credit_left & !claim_next_clock &
-      !ctrl_slot_nxt & !clear_gap;
+      !ctrl_slot_nxt & !clear_gap & !i_setting_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -308,8 +309,8 @@ module pzl_ingress
 
   a_slot_frees_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_init_done && i_enable && ctrl_take && !clear_gap && !claim_next_clock && credit_left
-      |=> o_hdr_ready)
+      i_init_done && i_enable && ctrl_take && !clear_gap && !claim_next_clock && credit_left &&
+      !i_setting_hold |=> o_hdr_ready)
   else $error("pzl_ingress: header port not ready in the clock after a control slot");
 
   a_init_back_to_back :
@@ -321,6 +322,10 @@ module pzl_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hdr_ready |-> !ctrl_slot_r && (credits_r != '0))
   else $error("pzl_ingress: header ready in a reserved clock or without credit");
+
+  a_setting_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_setting_hold |=> !o_hdr_ready)
+  else $error("pzl_ingress: header port ready behind a setting change");
 
   a_ctrl_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

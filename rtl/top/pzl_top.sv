@@ -55,6 +55,7 @@ module pzl_top
   logic                deep;
   logic [         3:0] first_table;
   logic                init_done;
+  logic                setting_hold;
   logic                ctrl_req_valid;
   ctrl_req_t           ctrl_req;
   logic                ctrl_req_ready;
@@ -107,6 +108,7 @@ module pzl_top
       .o_deep           (deep),
       .o_first_table    (first_table),
       .o_init_done      (init_done),
+      .o_setting_hold   (setting_hold),
       .o_ctrl_req_valid (ctrl_req_valid),
       .o_ctrl_req       (ctrl_req),
       .i_ctrl_req_ready (ctrl_req_ready),
@@ -136,6 +138,7 @@ module pzl_top
       .i_tm_credit      (i_tm_credit),
       .i_enable         (enable),
       .i_init_done      (init_done),
+      .i_setting_hold   (setting_hold),
       .i_first_table    (first_table),
       .i_claim          (claim),
       .i_ctrl_req_valid (ctrl_req_valid),

@@ -65,6 +65,7 @@ module pzl_csr_tb;
   logic                        deep;
   logic      [            3:0] first_table;
   logic                        init_done;
+  logic                        setting_hold;
   logic                        ctrl_req_valid;
   ctrl_req_t                   ctrl_req;
   logic                        ctrl_req_ready;
@@ -107,6 +108,7 @@ module pzl_csr_tb;
       .o_deep           (deep),
       .o_first_table    (first_table),
       .o_init_done      (init_done),
+      .o_setting_hold   (setting_hold),
       .o_ctrl_req_valid (ctrl_req_valid),
       .o_ctrl_req       (ctrl_req),
       .i_ctrl_req_ready (ctrl_req_ready),
@@ -483,6 +485,96 @@ module pzl_csr_tb;
     read_answered(addr);
     @(posedge clk);
   endtask
+
+  // Header hold of parse depth and dependency changes. A write's check clock
+  // is the clock of its later handshake. An accepted change must hold from
+  // there through the clock before its response, and nothing else may hold.
+  bit                 mon_aw;
+  bit                 mon_w;
+  bit                 mon_open;
+  logic        [19:0] mon_addr;
+  logic        [31:0] mon_data;
+  logic        [ 3:0] mon_strb;
+  bit                 hold_trace        [$];
+  bit                 deep_model;
+  int unsigned        hold_windows;
+  int unsigned        hold_long_windows;
+  int unsigned        hold_longest;
+
+  function automatic bit dependency_addr(logic [19:0] byte_addr);
+    return (byte_addr[19:16] == 4'h2) && (32'(byte_addr[15:12]) < NUM_STAGES) &&
+        ({byte_addr[11:2], 2'b00} == SREG_DEPENDENCY);
+  endfunction
+
+  task automatic judge_hold_window();
+    bit setting;
+    bit expect_hold;
+    bit same;
+    setting = (mon_strb == STRB_ALL) &&
+        (dependency_addr(mon_addr) ||
+         (({mon_addr[19:2], 2'b00} == 20'(REG_CTRL)) && (mon_data[CTRL_DEEP_BIT] != deep_model)));
+    expect_hold = setting && (bresp == OKAY);
+    same = 1'b1;
+    foreach (hold_trace[i]) same &= (hold_trace[i] == expect_hold);
+    check(same, $sformatf(
+          "header hold of the write of 0x%05h over its %0d clocks, expected %0b throughout",
+          mon_addr,
+          hold_trace.size(),
+          expect_hold
+          ));
+    check(!setting_hold, "header hold in the first clock of the write response");
+    if (expect_hold) begin
+      hold_windows++;
+      if (hold_trace.size() > hold_longest) hold_longest = hold_trace.size();
+      if (dependency_addr(mon_addr)) begin
+        check(hold_trace.size() > RING_DELAY, $sformatf(
+              "dependency write held headers for %0d clocks only", hold_trace.size()));
+        if (hold_trace.size() > 2 * RING_DELAY) hold_long_windows++;
+      end else begin
+        check(hold_trace.size() == 1, $sformatf(
+              "parse depth change held headers for %0d clocks", hold_trace.size()));
+      end
+    end
+    if ((mon_strb == STRB_ALL) && ({mon_addr[19:2], 2'b00} == 20'(REG_CTRL)) && (bresp == OKAY)) begin
+      deep_model = mon_data[CTRL_DEEP_BIT];
+    end
+  endtask
+
+  always @(negedge clk) begin
+    #3;
+    if (!rst_n) begin
+      mon_aw = 1'b0;
+      mon_w = 1'b0;
+      mon_open = 1'b0;
+      deep_model = 1'b0;
+      hold_trace.delete();
+      check(!setting_hold, "header hold during reset");
+    end else begin
+      if (awvalid && awready) begin
+        mon_aw   = 1'b1;
+        mon_addr = awaddr;
+      end
+      if (wvalid && wready) begin
+        mon_w    = 1'b1;
+        mon_data = wdata;
+        mon_strb = wstrb;
+      end
+      if (mon_aw && mon_w && !mon_open) begin
+        mon_open = 1'b1;
+        hold_trace.delete();
+      end
+      if (mon_open && bvalid) begin
+        judge_hold_window();
+        mon_open = 1'b0;
+        mon_aw   = 1'b0;
+        mon_w    = 1'b0;
+      end else if (mon_open) begin
+        hold_trace.push_back(setting_hold);
+      end else begin
+        check(!setting_hold, "header hold outside a write");
+      end
+    end
+  end
 
   // response backpressure
   int unsigned stall_pct;
@@ -1149,6 +1241,25 @@ module pzl_csr_tb;
     rd(REG_REFUSED, 32'(count_model[ERR_REFUSED_BIT]), OKAY, "REFUSED count");
     wr(REG_CTRL, 32'h0, OKAY, "CTRL clear");
 
+    // header hold of accepted changes, a dependency write also behind a ring read
+    section = "header hold of accepted changes of parse depth and dependency";
+    mark = hold_windows;
+    wr(REG_CTRL, 32'h0000_0002, OKAY, "deep set while idle");
+    wr(REG_CTRL, 32'h0000_0072, OKAY, "first table change, deep kept");
+    wr(stage_addr(11, SREG_DEPENDENCY), 32'h1, OKAY, "dependency of stage 11 while idle");
+    together(stage_addr(2, SREG_DEPENDENCY), 32'h2, STRB_ALL, stage_addr(4, SREG_TABLE_CTRL), '0,
+             resp, value[1:0]);
+    check(resp == OKAY && value[1:0] == OKAY, "dependency write behind a ring read");
+    axi_write(stage_addr(9, SREG_DEPENDENCY), 32'h2, 4'h3, resp);
+    check(resp == SLVERR, "dependency write with partial strobes");
+    wr(REG_ERR_STATUS, 32'(1) << ERR_BAD_ACCESS_BIT, OKAY, "bad access status clear");
+    err_model[ERR_BAD_ACCESS_BIT] = 1'b0;
+    wr(REG_CTRL, 32'h0, OKAY, "deep clear while idle");
+    rd(stage_addr(2, SREG_DEPENDENCY), 32'h2, OKAY, "dependency of stage 2 landed");
+    rd(stage_addr(11, SREG_DEPENDENCY), 32'h1, OKAY, "dependency of stage 11 landed");
+    check(hold_windows == mark + 4, $sformatf(
+          "%0d accepted changes held headers, expected 4", hold_windows - mark));
+
     // error status: write one to clear, a new error in the same clock stays
     section = "error status: write one to clear, a new error in the same clock stays";
     wr(REG_ERR_STATUS, 32'h3F, OKAY, "ERR_STATUS clear");
@@ -1466,7 +1577,9 @@ module pzl_csr_tb;
     clocks(10);
     $display("checks %0d errors %0d commands %0d ring %0d", checks, errors, taken_cmds.size(),
              ring_sent);
-    if (errors == 0 && checks >= PLANNED_CHECKS) begin
+    $display("header holds %0d, longest %0d clocks, %0d behind a ring read", hold_windows,
+             hold_longest, hold_long_windows);
+    if (errors == 0 && checks >= PLANNED_CHECKS && hold_long_windows > 0) begin
       $display("PASS");
       $finish;
     end else begin

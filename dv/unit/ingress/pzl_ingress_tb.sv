@@ -20,6 +20,7 @@ module pzl_ingress_tb;
   logic                       tm_credit;
   logic                       enable;
   logic                       init_done;
+  logic                       setting_hold;
   logic       [          3:0] first_table;
   logic                       claim;
   logic                       ctrl_req_valid;
@@ -45,6 +46,7 @@ module pzl_ingress_tb;
       .i_tm_credit      (tm_credit),
       .i_enable         (enable),
       .i_init_done      (init_done),
+      .i_setting_hold   (setting_hold),
       .i_first_table    (first_table),
       .i_claim          (claim),
       .i_ctrl_req_valid (ctrl_req_valid),
@@ -82,6 +84,8 @@ module pzl_ingress_tb;
   int unsigned                ctrl_pct;
   int unsigned                ts_mode;
   int unsigned                bad_pct;
+  int unsigned                hold_pct;
+  int unsigned                hold_left;
   bit                         claim_force;
   bit                         credit_on_ready;
   bit                         ctrl_force;
@@ -99,6 +103,7 @@ module pzl_ingress_tb;
   bit                         prev_rst;
   bit                         prev_enable;
   bit                         prev_init_done;
+  bit                         prev_hold;
   bit                         prev_ctrl_valid;
   bit                         prev_take;
   bit                         prev_clear;
@@ -115,6 +120,7 @@ module pzl_ingress_tb;
   int unsigned                claim_blocks;
   int unsigned                mtime_held;
   int unsigned                bad_seen;
+  int unsigned                held_clocks;
   slot_kind_e                 kind_at            [int unsigned];
   int unsigned                forced_claim_cycle;
 
@@ -209,6 +215,9 @@ module pzl_ingress_tb;
       tm_credit = 1'b1;
     end
 
+    setting_hold = (hold_left > 0) || ($urandom_range(0, 99) < hold_pct);
+    if (hold_left > 0) hold_left--;
+
     claim = claim_force || ($urandom_range(0, 99) < claim_pct);
     if (claim_force) begin
       forced_claim_cycle = cycle;
@@ -296,6 +305,7 @@ module pzl_ingress_tb;
       prev_ctrl_valid = 1'b0;
       prev_take = 1'b0;
       prev_clear = 1'b0;
+      prev_hold = 1'b0;
       last_accept = 1'b0;
       last_take = 1'b0;
       return;
@@ -307,7 +317,7 @@ module pzl_ingress_tb;
 
     // registered ready from last clock's state
     exp_ready = !prev_rst && prev_enable && prev_init_done && (credit_model > 0) &&
-        !claim_hist[INGRESS_LAT] && !reserved && !prev_clear;
+        !claim_hist[INGRESS_LAT] && !reserved && !prev_clear && !prev_hold;
     exp_ctrl_ready = !prev_rst && reserved && ctrl_req_valid && !claim_hist[INGRESS_LAT] &&
         !prev_clear;
     check(hdr_ready == exp_ready, $sformatf("hdr_ready %0b expected %0b", hdr_ready, exp_ready));
@@ -335,6 +345,7 @@ module pzl_ingress_tb;
     if (take) taken++;
     if (hdr_valid && ctrl_req_valid && prev_ctrl_valid && take) ctrl_wins++;
     if (hdr_valid && claim_hist[INGRESS_LAT] && prev_enable && credit_model > 0) claim_blocks++;
+    if (hdr_valid && prev_hold && prev_enable && prev_init_done && credit_model > 0) held_clocks++;
 
     // credit count, a credit at 4095 held is dropped
     sum = int'(credit_model) + int'(tm_credit) - int'(accept);
@@ -369,6 +380,7 @@ module pzl_ingress_tb;
     prev_rst = 1'b0;
     prev_enable = enable;
     prev_init_done = init_done;
+    prev_hold = setting_hold;
     prev_ctrl_valid = ctrl_req_valid;
     prev_take = take;
     // the clock behind a read-and-clear stays idle
@@ -395,6 +407,7 @@ module pzl_ingress_tb;
     claim_pct = 0;
     ctrl_pct = 0;
     bad_pct = 0;
+    hold_pct = 0;
     credit_left = 0;
   endtask
 
@@ -499,6 +512,8 @@ module pzl_ingress_tb;
     ctrl_op_next = OP_WRITE;
     ctrl_req_valid = 1'b0;
     ctrl_req = '0;
+    setting_hold = 1'b0;
+    hold_left = 0;
     enable = 1'b0;
     init_done = 1'b0;
     first_table = 4'd0;
@@ -596,6 +611,27 @@ module pzl_ingress_tb;
     isolated_command(OP_FLIP, 0);
     isolated_command(OP_READ_CLEAR, 1);
 
+    // setting change hold under full header pressure
+    quiet();
+    hdr_pct = 100;
+    credit_left = 60;
+    credit_on_ready = 1'b1;
+    clocks(10);
+    window_from = cycle;
+    hold_left   = 17;
+    clocks(30);
+    window_to = cycle;
+    count_window(window_from, window_to);
+    check(seen_pkt == window_to - window_from - 17 && seen_idle == 17 && seen_ctrl == 0, $sformatf(
+          "setting hold of 17 clocks: %0d headers and %0d idle slots in %0d clocks",
+          seen_pkt,
+          seen_idle,
+          window_to - window_from
+          ));
+    credit_on_ready = 1'b0;
+    quiet();
+    clocks(5);
+
     // initialization slots back to back, headers held off
     quiet();
     hdr_pct = 100;
@@ -671,8 +707,11 @@ module pzl_ingress_tb;
     ctrl_pct = 10;
     bad_pct = 5;
     clocks(8000);
+    hold_pct = 10;
+    clocks(2000);
+    hold_pct = 0;
     first_table = 4'd7;
-    claim_pct   = 40;
+    claim_pct = 40;
     clocks(4000);
 
     // reset in mid-traffic, then traffic in the first clock after it
@@ -692,7 +731,8 @@ module pzl_ingress_tb;
     clocks(20);
     $display("checks %0d errors %0d accepted %0d control %0d overflows %0d clear gaps %0d", checks,
              errors, accepted, taken, overflows, clear_gaps);
-    if (errors == 0 && checks >= PLANNED_CHECKS && clear_gaps > 0) begin
+    $display("header clocks held by a setting change %0d", held_clocks);
+    if (errors == 0 && checks >= PLANNED_CHECKS && clear_gaps > 0 && held_clocks > 100) begin
       $display("PASS");
       $finish;
     end else begin
