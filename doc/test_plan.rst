@@ -203,4 +203,9 @@ the units built first, and later draws added rows for each unit as it was
 built. Each row names the
 test that must catch it. ``make mutants`` applies each to a copy of the tree
 and runs that test. A build error or a wall-clock time-out is not a kill.
-Waived rows are in ``dv/mutants/waived.tsv`` with their reasons.
+Rows that cannot change the design are listed in
+``dv/mutants/equivalent.tsv`` with the argument, and ``make mutants`` proves
+each of them equal to the design with eqy instead of simulating it. Waived
+rows, at most two, are in ``dv/mutants/waived.tsv`` with their reasons.
+``make mutants`` reports killed, proved and waived rows apart and fails on a
+survivor, a proof that fails or gives no answer, or a row it could not judge.

@@ -42,10 +42,24 @@ CONTROL_WORDS = re.compile(
 )
 
 
-def candidate_lines(unit_dir, pattern):
+def changed_lines(path, since):
+    """Line numbers of path that differ from the given git revision."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", since, "--", path.relative_to(ROOT).as_posix()],
+        cwd=ROOT, capture_output=True, text=True, check=True,
+    ).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        count = 1 if count == "" else int(count)
+        numbers.update(range(int(start), int(start) + count))
+    return numbers
+
+
+def candidate_lines(unit_dir, pattern, since=None):
     """Lines of a unit's RTL that an operator can change, outside assertions."""
     out = []
     for path in sorted(unit_dir.glob(pattern)):
+        allowed = changed_lines(path, since) if since else None
         in_checks = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             stripped = text.strip()
@@ -56,6 +70,8 @@ def candidate_lines(unit_dir, pattern):
                     in_checks = False
                 continue
             if not stripped or stripped.startswith("//"):
+                continue
+            if allowed is not None and number not in allowed:
                 continue
             if re.match(r"(module|import|input|output|parameter|localparam|typedef|logic|end|begin)\b", stripped):
                 continue
@@ -101,16 +117,19 @@ def main():
     parser.add_argument("--seed", default="pozzuoli")
     parser.add_argument("--files", default="*.sv", help="file pattern inside the unit folder")
     parser.add_argument("--exclude", default="", help="file pattern to leave out")
+    parser.add_argument("--since", default=None,
+                        help="git revision; draw only from lines changed since it")
     args = parser.parse_args()
 
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    lines = [c for c in candidate_lines(ROOT / "rtl" / args.unit, args.files)
+    lines = [c for c in candidate_lines(ROOT / "rtl" / args.unit, args.files, args.since)
              if (c[0], str(c[1])) not in taken
              and not (args.exclude and Path(c[0]).match(args.exclude))]
     if not lines:
         sys.exit(f"no candidate lines in rtl/{args.unit}")
-    order = shuffled(lines, f"{args.seed}-{args.unit}-{args.files}")
+    source = f"{args.seed}-{args.unit}-{args.files}" + (f"-{args.since}" if args.since else "")
+    order = shuffled(lines, source)
 
     # half control, half data where the unit has both
     want_control = (args.count + 1) // 2

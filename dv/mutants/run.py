@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
-"""Apply each mutant of mutants.tsv to a copy of the tree and run its test.
+"""Apply each mutant of mutants.tsv to a copy of the tree and judge it.
 
-A mutant is killed when its test fails at run time (a failed check, assertion
-or the bench's cycle watchdog). A build error or a wall-clock time-out is not a
-kill. The result table goes to BUILD/mutants/results.tsv; the exit status is
-non-zero when a mutant survives that is not waived, or when any row could not
-be judged.
+A row listed in equivalent.tsv is proved equal to the design with eqy
+(equiv.py) instead of being simulated. Every other row runs its test, and is
+killed when the test fails at run time (a failed check, assertion or the
+bench's cycle watchdog). A build error or a wall-clock time-out is not a kill.
+A survivor listed in waived.tsv is reported as waived, and at most two rows
+may be waived. The result table goes to BUILD/mutants/results.tsv. The exit
+status is non-zero on a survivor, a proof that fails or gives no answer, a row
+that could not be judged, or more than two waivers.
 """
 import argparse
 import concurrent.futures
@@ -20,8 +23,11 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 TABLE = HERE / "mutants.tsv"
 WAIVED = HERE / "waived.tsv"
+EQUIVALENT = HERE / "equivalent.tsv"
+MAX_WAIVED = 2
 COPY_ITEMS = ["Makefile", "rtl", "dv", "tools", "syn"]
 RUNTIME_FAILURE = re.compile(r"^(\s+Time: |FAIL)", re.MULTILINE)
+GOOD = ("killed", "proved equivalent", "waived")
 
 
 def read_rows():
@@ -30,18 +36,34 @@ def read_rows():
     return [dict(zip(columns, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
-def read_waived():
-    if not WAIVED.exists():
+def read_reasons(path):
+    if not path.exists():
         return {}
     out = {}
-    for line in WAIVED.read_text().splitlines():
+    for line in path.read_text().splitlines():
         if line.strip() and not line.startswith("#"):
             ident, reason = line.split("\t", 1)
             out[ident] = reason
     return out
 
 
-def run_one(row, work, timeout):
+def apply_row(row, tree):
+    """Write the row's fault into its file under tree; the line number, or None."""
+    target = tree / row["file"]
+    if not target.exists():
+        return None
+    text = target.read_text().splitlines(keepends=True)
+    # edits above a row move its line; the nearest line with the same text stands for it
+    places = [i + 1 for i, line in enumerate(text) if line.strip() == row["old"]]
+    if not places:
+        return None
+    number = min(places, key=lambda place: abs(place - int(row["line"])))
+    text[number - 1] = text[number - 1].replace(row["old"], row["new"], 1)
+    target.write_text("".join(text))
+    return number
+
+
+def run_test(row, work, timeout):
     copy = work / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
@@ -51,19 +73,8 @@ def run_one(row, work, timeout):
             shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build"))
         elif source.exists():
             shutil.copy2(source, copy / item)
-
-    target = copy / row["file"]
-    if not target.exists():
-        return "line gone", "file missing"
-    text = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    # edits above a row move its line; the nearest line with the same text stands for it
-    places = [i + 1 for i, line in enumerate(text) if line.strip() == row["old"]]
-    if not places:
+    if apply_row(row, copy) is None:
         return "line gone", "old text not found in its file"
-    number = min(places, key=lambda place: abs(place - number))
-    text[number - 1] = text[number - 1].replace(row["old"], row["new"], 1)
-    target.write_text("".join(text))
 
     try:
         subprocess.run(
@@ -88,6 +99,30 @@ def run_one(row, work, timeout):
     return "no build", "failed before the simulation ran"
 
 
+def run_proof(row, build, timeout):
+    result = subprocess.run(
+        [sys.executable, str(HERE / "equiv.py"), "--build", build, "--timeout", str(timeout),
+         row["id"]],
+        cwd=ROOT, capture_output=True, text=True,
+    )
+    lines = result.stdout.strip().splitlines()
+    verdict = lines[-1] if lines else "no output"
+    if result.returncode == 0 and verdict.startswith(f"{row['id']}: proved"):
+        return "proved equivalent", "eqy, every parameter set"
+    if "different" in verdict:
+        return "not equivalent", verdict
+    return "proof undecided", verdict or result.stderr.strip()[-200:]
+
+
+def judge(row, work, args, waived, equivalent):
+    if row["id"] in equivalent:
+        return run_proof(row, args.build, args.timeout)
+    result, note = run_test(row, work, args.timeout)
+    if result == "survived" and row["id"] in waived:
+        return "waived", waived[row["id"]]
+    return result, note
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
@@ -99,26 +134,29 @@ def main():
     rows = read_rows()
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids]
-    waived = read_waived()
+    waived = read_reasons(WAIVED)
+    equivalent = read_reasons(EQUIVALENT)
     work = (ROOT / args.build / "mutants").resolve()
     work.mkdir(parents=True, exist_ok=True)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda r: run_one(r, work, args.timeout), rows))
+        results = list(pool.map(lambda r: judge(r, work, args, waived, equivalent), rows))
 
-    bad = 0
     lines = ["id\tunit\ttest\tresult\tnote"]
     for row, (result, note) in zip(rows, results):
-        if result == "survived" and row["id"] in waived:
-            result, note = "waived", waived[row["id"]]
-        elif result != "killed":
-            bad += 1
         lines.append("\t".join([row["id"], row["unit"], row["test"], result, note]))
-        print(f"{row['id']:4} {row['unit']:9} {row['test']:16} {result:9} {note}")
+        print(f"{row['id']:4} {row['unit']:9} {row['test']:22} {result:17} {note}")
     (work / "results.tsv").write_text("\n".join(lines) + "\n")
-    killed = sum(1 for r, _ in results if r == "killed")
-    print(f"{killed} killed, {len(rows) - killed} not killed")
-    sys.exit(1 if bad else 0)
+
+    counts = {kind: sum(1 for r, _ in results if r == kind) for kind in GOOD}
+    failed = sum(1 for r, _ in results if r not in GOOD)
+    print(f"{len(rows)} rows: {counts['killed']} killed, "
+          f"{counts['proved equivalent']} proved equivalent, {counts['waived']} waived, "
+          f"{failed} failed")
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} rows waived in {WAIVED.name}, at most {MAX_WAIVED} allowed")
+        failed += 1
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":

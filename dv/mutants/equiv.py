@@ -1,0 +1,182 @@
+#!/usr/bin/env python3
+"""Prove mutant rows of mutants.tsv equivalent to the design with eqy.
+
+The module that holds the row is elaborated twice, from a copy of rtl/ with
+and without the row, and eqy proves the two equal from an unknown start state
+(ABC's property-directed reachability on each partition). A module with a STAGE_ID parameter is proved for every
+stage index. equivalent.tsv may name an enclosing module instead, for a row
+whose line only sees values that its own module's users never send. A row
+counts as proved only when eqy proves every parameter set;
+a difference, an unknown partition, an error or a time-out fails it.
+"""
+import argparse
+import concurrent.futures
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+sys.path.insert(0, str(HERE))
+from run import apply_row, read_rows  # noqa: E402
+
+FILE_LIST = Path("rtl/pzl_top.f")
+EQUIVALENT = HERE / "equivalent.tsv"
+NUM_STAGES_SOURCE = Path("rtl/pkg/pzl_pkg.sv")
+PROOF_DEPTH = 5
+
+
+def source_files(tree):
+    files = []
+    for line in (tree / FILE_LIST).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("//"):
+            files.append(line)
+    return files
+
+
+def proof_tops():
+    tops = {}
+    for line in EQUIVALENT.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            ident, top = line.split("\t")[:2]
+            tops[ident] = top
+    return tops
+
+
+def module_text_of(tree, files, module):
+    for name in files:
+        text = (tree / name).read_text()
+        if re.search(rf"^\s*module\s+{module}\b", text, re.MULTILINE):
+            return text
+    raise SystemExit(f"module {module} not found in {FILE_LIST}")
+
+
+def parameter_sets(module_text):
+    # the top gives each stage its index, so every index is a separate design
+    if not re.search(r"\bparameter\s+int\s+unsigned\s+STAGE_ID\b", module_text):
+        return [{}]
+    package = (ROOT / NUM_STAGES_SOURCE).read_text()
+    stages = int(re.search(r"NUM_STAGES\s*=\s*(\d+)", package).group(1))
+    return [{"STAGE_ID": s} for s in range(stages)]
+
+
+def read_section(side, module, files, parameters):
+    overrides = " ".join(f"-G {key}={value}" for key, value in parameters.items())
+    paths = " ".join(f"{side}/{f}" for f in files)
+    # A constant index past an array is an error in the reader but not in the language, where
+    # such a read gives the default value and such a write is dropped, as in the simulator.
+    # Internal names are dropped so that eqy cuts the design at ports and registers only.
+    return "\n".join([
+        f"[{side}]",
+        f"read_slang -Wno-index-oob -D SYNTHESIS --top {module} {overrides} {paths}",
+        f"prep -flatten -top {module}",
+        "memory_map",
+        "opt -full",
+        "opt_clean -purge",
+        "",
+    ])
+
+
+def config(module, files, parameters):
+    return "\n".join([
+        read_section("gold", module, files, parameters),
+        read_section("gate", module, files, parameters),
+        # ABC merges the many cones that the two copies share before it searches
+        "[strategy pdr]",
+        "use sby",
+        f"depth {PROOF_DEPTH}",
+        "engine abc pdr",
+        "",
+    ])
+
+
+def prove(work, label, module, files, parameters, timeout):
+    job = work / f"{label}.eqy"
+    job.write_text(config(module, files, parameters))
+    start = time.monotonic()
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", label, job.name], cwd=work,
+                                capture_output=True, text=True, timeout=timeout)
+        output = result.stdout + result.stderr
+        rc = result.returncode
+    except subprocess.TimeoutExpired:
+        return "undecided", time.monotonic() - start, "time-out"
+    seconds = time.monotonic() - start
+    (work / f"{label}.log").write_text(output)
+    folder = work / label
+    if rc == 0 and (folder / "PASS").exists() and \
+            "Successfully proved designs equivalent" in output:
+        return "proved", seconds, ""
+    if (folder / "FAIL").exists():
+        unknown = re.findall(r"Could not prove equivalence of partition '([^']+)'[^:]*: (.*)", output)
+        different = [p for p, why in unknown if "not equivalent" in why]
+        if different:
+            return "different", seconds, f"partitions differ: {', '.join(different[:4])}"
+        return "undecided", seconds, f"{len(unknown)} partitions unproved"
+    return "undecided", seconds, f"eqy ended with status {rc} and no verdict"
+
+
+def prove_row(row, build, jobs, timeout):
+    work = (ROOT / build / "equiv" / row["id"]).resolve()
+    shutil.rmtree(work, ignore_errors=True)
+    for side in ("gold", "gate"):
+        (work / side).mkdir(parents=True)
+        shutil.copytree(ROOT / "rtl", work / side / "rtl")
+    line = apply_row(row, work / "gate")
+    if line is None:
+        return "line gone", [], "old text not found in its file"
+    files = source_files(work / "gold")
+    if row["file"] not in files:
+        return "undecided", [], f"{row['file']} is not in {FILE_LIST}"
+    module_text = (work / "gold" / row["file"]).read_text()
+    module = re.search(r"^\s*module\s+(\w+)", module_text, re.MULTILINE).group(1)
+    module = proof_tops().get(row["id"], module)
+    module_text = module_text_of(work / "gold", files, module)
+
+    def job(parameters):
+        label = "_".join(f"{k}{v}" for k, v in parameters.items()) or "default"
+        return label, prove(work, label, module, files, parameters, timeout)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(job, parameter_sets(module_text)))
+    verdicts = {verdict for _, (verdict, _, _) in outcomes}
+    if verdicts == {"proved"}:
+        verdict = "proved"
+    elif "different" in verdicts:
+        verdict = "different"
+    else:
+        verdict = "undecided"
+    notes = [n for _, (v, _, n) in outcomes if v != "proved"]
+    return verdict, outcomes, "; ".join(notes)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("ids", nargs="+")
+    args = parser.parse_args()
+
+    rows = {r["id"]: r for r in read_rows()}
+    failed = 0
+    for ident in args.ids:
+        if ident not in rows:
+            print(f"{ident}: no such row")
+            failed += 1
+            continue
+        verdict, outcomes, note = prove_row(rows[ident], args.build, args.jobs, args.timeout)
+        for label, (result, seconds, detail) in outcomes:
+            print(f"{ident} {label:10} {result:10} {seconds:7.1f} s {detail}")
+        print(f"{ident}: {verdict} {note}")
+        if verdict != "proved":
+            failed += 1
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
