@@ -1487,6 +1487,23 @@ package pzl_model_pkg;
       return total;
     endfunction
 
+    function bit deep_mode();
+      return ctrl_deep;
+    endfunction
+
+    function bit [3:0] first_table();
+      return ctrl_first_table;
+    endfunction
+
+    // match result and bank of each stage for the last packet
+    function match_res_t last_match(int unsigned stage);
+      return last_result[stage];
+    endfunction
+
+    function bit last_bank(int unsigned stage);
+      return last_ctx.bank[stage];
+    endfunction
+
     // PHVs of each stage for the last packet
     function model_phv_t last_match_phv(int unsigned stage);
       return last_ctx.match_phv[stage];

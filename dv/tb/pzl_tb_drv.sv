@@ -36,6 +36,27 @@ module pzl_tb_drv
     if (!ok) fail(msg);
   endfunction
 
+  // shadow tables, read and forgotten by tests
+  function automatic bit bank_active(int unsigned stage);
+    return active_bank[stage];
+  endfunction
+
+  function automatic exact_entry_t stash_get(int unsigned stage, int unsigned bank,
+                                             int unsigned index);
+    return stash_shadow[stage][bank][index];
+  endfunction
+
+  // after a read-and-clear the block holds zero there, so software forgets the keys
+  function automatic void stash_forget(int unsigned stage, int unsigned bank, int unsigned index);
+    stash_shadow[stage][bank][index] = '0;
+  endfunction
+
+  function automatic void exact_row_forget(int unsigned stage, int unsigned way, int unsigned row);
+    for (int e = 0; e < EXACT_ENTRIES_PER_ROW; e++) begin
+      exact_shadow[exact_index(stage, way, row, e)] = '0;
+    end
+  endfunction
+
   // state after a reset of the block
   function automatic void forget();
     for (int i = 0; i < STAGING_WORDS; i++) begin

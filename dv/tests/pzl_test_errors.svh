@@ -185,8 +185,8 @@ endtask
 
 // free exact rows and stash entries, as the driver placed the program's keys
 function automatic bit eh_exact_free(int unsigned stage, int unsigned addr);
-  int unsigned way;
-  int unsigned row;
+  int unsigned  way;
+  int unsigned  row;
   exact_entry_t entry0;
   exact_entry_t entry1;
   way = addr / EXACT_ROWS;
@@ -197,7 +197,9 @@ function automatic bit eh_exact_free(int unsigned stage, int unsigned addr);
 endfunction
 
 function automatic bit eh_stash_free(int unsigned stage, int unsigned addr);
-  return !tb.u_drv.stash_shadow[stage][addr/STASH_ENTRIES][addr%STASH_ENTRIES].valid;
+  exact_entry_t entry;
+  entry = tb.u_drv.stash_get(stage, addr / STASH_ENTRIES, addr % STASH_ENTRIES);
+  return !entry.valid;
 endfunction
 
 // rows that a command past the end could reach if its address were cut, and the commands

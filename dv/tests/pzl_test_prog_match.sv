@@ -153,7 +153,7 @@ module pzl_test_prog_match
     /*verilator no_inline_task*/
     bit shadow;
     logic [31:0] held;
-    shadow = !tb.u_drv.active_bank[stage];
+    shadow = !tb.u_drv.bank_active(stage);
     held   = '0;
     if (tb.u_drv.stage_reg_shadow[stage][shadow].exists(int'(offset)))
       held = tb.u_drv.stage_reg_shadow[stage][shadow][int'(offset)];

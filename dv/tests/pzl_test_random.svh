@@ -1277,7 +1277,7 @@ task automatic rp_exact_insert(input int unsigned k, input exact_entry_t e, outp
     bank  = row / STASH_ENTRIES;
     index = row % STASH_ENTRIES;
     if (rp_bank_prog[k][1-bank])
-      tb.u_drv.stash_write(k, 1 - bank, index, tb.u_drv.stash_shadow[k][bank][index]);
+      tb.u_drv.stash_write(k, 1 - bank, index, tb.u_drv.stash_get(k, bank, index));
   end
 endtask
 
@@ -1291,7 +1291,7 @@ task automatic rp_load();
   tb.u_drv.flip(12'hFFF);
   for (int k = 0; k < NUM_STAGES; k++) begin
     bit active;
-    active = tb.u_drv.active_bank[k];
+    active = tb.u_drv.bank_active(k);
     rp_bank_cfg[k][active] = rp_cfg[k][0];
     rp_bank_cfg[k][!active] = rp_cfg[k][1];
     rp_bank_prog[k][active] = 1'b1;
@@ -1313,7 +1313,7 @@ endtask
 task automatic rp_idle_settings(input bit first_time);
   /*verilator no_inline_task*/
   int unsigned latency;
-  tb.u_drv.set_ctrl(1'b0, tb.u_sb.model.ctrl_deep, 4'(tb.u_sb.model.ctrl_first_table));
+  tb.u_drv.set_ctrl(1'b0, tb.u_sb.model.deep_mode(), tb.u_sb.model.first_table());
   tb.u_drv.wait_cmd_idle();
   tb.u_drv.wait_idle();
   if (!first_time) begin
@@ -1352,7 +1352,7 @@ function automatic int rp_stage_where(int unsigned what);
   int unsigned list[$];
   for (int k = 0; k < NUM_STAGES; k++) begin
     bit active;
-    active = tb.u_drv.active_bank[k];
+    active = tb.u_drv.bank_active(k);
     case (what)
       0:
       if (rp_bank_prog[k][active] && (rp_cfg[k][0].kind == MATCH_EXACT ||
@@ -1442,7 +1442,7 @@ task automatic rp_op_exact();
         end
       end
       rp_resident[k].push_back(e.key);
-      rp_read(k, TBL_STASH, tb.u_drv.active_bank[k] * STASH_ENTRIES + index, EXACT_ENTRY_W / 32,
+      rp_read(k, TBL_STASH, tb.u_drv.bank_active(k) * STASH_ENTRIES + index, EXACT_ENTRY_W / 32,
               1'b0, "stash read");
     end
     7, 8: begin
@@ -1467,13 +1467,11 @@ task automatic rp_op_exact();
       if (rp_chance(50)) begin
         addr = $urandom_range(STASH_ADDRS - 1, 0);
         rp_read(k, TBL_STASH, addr, EXACT_ENTRY_W / 32, 1'b1, "stash read-and-clear");
-        tb.u_drv.stash_shadow[k][addr/STASH_ENTRIES][addr%STASH_ENTRIES] = '0;
+        tb.u_drv.stash_forget(k, addr / STASH_ENTRIES, addr % STASH_ENTRIES);
       end else begin
         addr = $urandom_range(EXACT_TABLE_ADDRS - 1, 0);
         rp_read(k, TBL_EXACT, addr, 10, 1'b1, "exact read-and-clear");
-        for (int e = 0; e < EXACT_ENTRIES_PER_ROW; e++) begin
-          tb.u_drv.exact_shadow[tb.u_drv.exact_index(k, addr/EXACT_ROWS, addr%EXACT_ROWS, e)] = '0;
-        end
+        tb.u_drv.exact_row_forget(k, addr / EXACT_ROWS, addr % EXACT_ROWS);
       end
     end
   endcase
@@ -1651,7 +1649,7 @@ task automatic rp_op_flip();
     rp_prog_t old_items;
     rp_prog_t new_items;
     int unsigned changed[$];
-    shadow = !tb.u_drv.active_bank[k];
+    shadow = !tb.u_drv.bank_active(k);
     if (!rp_bank_prog[k][shadow]) continue;
     c = rp_mutate(k, rp_bank_cfg[k][shadow], 1'b1);
     rp_shadow_items(old_items, k, rp_bank_cfg[k][shadow]);
@@ -1795,8 +1793,8 @@ always @(negedge tb.clk) begin
       match_res_t  r;
       rp_stage_t   c;
       action_map_t m;
-      r = tb.u_sb.model.last_result[k];
-      c = rp_bank_cfg[k][tb.u_sb.model.last_ctx.bank[k]];
+      r = tb.u_sb.model.last_match(k);
+      c = rp_bank_cfg[k][tb.u_sb.model.last_bank(k)];
       if (r.skipped) rp_cover("gateway skip");
       if (!r.ran) continue;
       rp_cover("table run");
