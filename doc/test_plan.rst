@@ -112,6 +112,30 @@ model's count. Programs are loaded through AXI4-Lite only.
        strobes, credit overflow, bad headers; status bits, counters,
        ``ERR_CLEAR``, ``o_irq`` per source with its enable, an error in the
        clock of its clear, ``BAD_ACCESS`` saturation
+   * - ``top_sat_refused``, ``top_sat_unclaimed``, ``top_sat_bad_cmd``,
+       ``top_sat_ports``
+     - each global error counter driven 65,538 times as fast as its port
+       takes the errors (refused depth changes, commands past the end of the
+       meter table and commands with a bad op, each on the write channel;
+       credits one per clock at the maximum, then bad headers one per clock,
+       with hole reads beside them); every counter reads 65,535, holds it
+       after two more errors, reads 0 after ``ERR_CLEAR`` and 1 after one
+       more error
+   * - ``top_err_clear_race``
+     - for every error source, one error and one W1C of ``ERR_STATUS`` or
+       one ``ERR_CLEAR``, taken from two edges before to two edges after the
+       clock in which they meet; the meeting clock is found from ``o_irq``,
+       which rises after the error and falls after a W1C, and the counter
+       clear is taken to act in the same clock as a W1C written alike; the
+       bit must stay set and the counter must read 1 from the meeting clock
+       on
+   * - ``top_setting_change``
+     - a ``DEPENDENCY`` write and a parse-depth change of ``CTRL``, each
+       issued with headers offered on every clock while credits return from
+       four edges before to four edges after the write; the write must be
+       accepted exactly when no header is in flight and ``o_hdr_ready`` is
+       low at the edge that takes it, and every header admitted after it
+       must match the model and the latency of the new setting
    * - ``top_reset_traffic``
      - a random program with every feature on, reset in mid-traffic with
        commands, reads, a flip and a ternary commit in flight, again during

@@ -68,3 +68,9 @@ TEST.top_reset_traffic_s2 := $(TOP_FILES) tb 22 -initreg random:22 +TEST=reset_t
 TEST.top_errors := $(TOP_FILES) tb 1 -initreg random:1 +TEST=errors +seed=1
 TEST.top_parser_rewrite := $(TOP_FILES) tb 31 -initreg random:31 +TEST=parser_rewrite +seed=31
 TEST.top_parser_rewrite_s2 := $(TOP_FILES) tb 32 -initreg random:32 +TEST=parser_rewrite +seed=32
+TEST.top_sat_refused := $(TOP_FILES) tb 41 -initreg random:41 +TEST=err_saturation +sat=refused +seed=41 +max_cycles=400000
+TEST.top_sat_unclaimed := $(TOP_FILES) tb 42 -initreg random:42 +TEST=err_saturation +sat=unclaimed +seed=42 +max_cycles=600000
+TEST.top_sat_bad_cmd := $(TOP_FILES) tb 43 -initreg random:43 +TEST=err_saturation +sat=bad_cmd +seed=43 +max_cycles=400000
+TEST.top_sat_ports := $(TOP_FILES) tb 44 -initreg random:44 +TEST=err_saturation +sat=credit_ovf,bad_hdr,bad_access +seed=44 +max_cycles=600000
+TEST.top_err_clear_race := $(TOP_FILES) tb 45 -initreg random:45 +TEST=err_clear_race +seed=45
+TEST.top_setting_change := $(TOP_FILES) tb 46 -initreg random:46 +TEST=setting_change +seed=46

@@ -645,6 +645,8 @@ module pzl_test
   `include "pzl_test_rewrite.svh"
   `include "pzl_test_errors.svh"
   `include "pzl_test_reset.svh"
+  `include "pzl_test_saturation.svh"
+  `include "pzl_test_setting_change.svh"
 
   initial begin
     bit found;
@@ -668,6 +670,9 @@ module pzl_test
       "parser_rewrite": test_parser_rewrite();
       "errors": test_error_handling();
       "reset_traffic": test_reset_traffic();
+      "err_saturation": test_err_saturation();
+      "err_clear_race": test_err_clear_race();
+      "setting_change": test_setting_change();
       default: begin
         found = 1'b0;
         dispatch_match(test_name, found);
