@@ -142,12 +142,14 @@ pnr:
 # formal proofs and mutants
 
 FORMAL_JOBS := $(wildcard formal/*.sby)
+# jobs at once and the limit of each in seconds
+FORMAL_PAR ?= 2
+FORMAL_LIMIT ?= 300
 
 formal:
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no SymbiYosys jobs in formal/"; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@for job in $(FORMAL_JOBS); do \
-	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; done
+	@rm -rf $(BUILD)/formal
+	python3 formal/run.py --out $(BUILD)/formal --jobs $(FORMAL_PAR) --limit $(FORMAL_LIMIT) $(FORMAL_JOBS)
 
 mutants:
 	@test -f dv/mutants/run.py || { echo "mutants: no mutant runner (dv/mutants/run.py)"; exit 1; }
