@@ -2,18 +2,21 @@ module pzl_counter
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
   import pzl_cfg_pkg::*;
-(
+#(
+    parameter  int unsigned ROWS  = COUNTER_ROWS,
+    localparam int unsigned IDX_W = $clog2(ROWS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // request, position 5
     input logic                     i_pkt,
-    input logic [COUNTER_IDX_W-1:0] i_index,
+    input logic [        IDX_W-1:0] i_index,
     input logic [    PKT_LEN_W-1:0] i_bytes,
     input logic                     i_ctrl_write,
     input logic                     i_ctrl_read,
     input logic                     i_ctrl_clear,
-    input logic [COUNTER_IDX_W-1:0] i_ctrl_row,
+    input logic [        IDX_W-1:0] i_ctrl_row,
     input logic [COUNTER_ROW_W-1:0] i_ctrl_wdata,
 
     // position 7
@@ -36,27 +39,27 @@ module pzl_counter
   localparam int unsigned SOURCES = 5;
 
   // request decode
-  logic                     req_read;
-  logic                     req_writer;
-  logic [COUNTER_IDX_W-1:0] req_row;
+  logic             req_read;
+  logic             req_writer;
+  logic [IDX_W-1:0] req_row;
 
   assign req_read   = i_pkt || i_ctrl_read;
   assign req_writer = i_pkt || i_ctrl_write || i_ctrl_clear;
   assign req_row    = i_pkt ? i_index : i_ctrl_row;
 
   // slot registers, flags under reset
-  logic                      pkt_p6_r;
-  logic                      write_p6_r;
-  logic                      writer_p6_r;
-  logic                      pkt_p7_r;
-  logic                      writer_p7_r;
-  logic                      writer_p8_r;
-  logic  [COUNTER_IDX_W-1:0] row_p6_r;
-  logic  [COUNTER_IDX_W-1:0] row_p7_r;
-  logic  [COUNTER_IDX_W-1:0] row_p8_r;
-  logic  [    PKT_LEN_W-1:0] bytes_p6_r;
-  logic  [    PKT_LEN_W-1:0] bytes_p7_r;
-  pair_t                     wdata_p6_r;
+  logic                  pkt_p6_r;
+  logic                  write_p6_r;
+  logic                  writer_p6_r;
+  logic                  pkt_p7_r;
+  logic                  writer_p7_r;
+  logic                  writer_p8_r;
+  logic  [    IDX_W-1:0] row_p6_r;
+  logic  [    IDX_W-1:0] row_p7_r;
+  logic  [    IDX_W-1:0] row_p8_r;
+  logic  [PKT_LEN_W-1:0] bytes_p6_r;
+  logic  [PKT_LEN_W-1:0] bytes_p7_r;
+  pair_t                 wdata_p6_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -115,7 +118,7 @@ module pzl_counter
 
   pzl_ram_1r1w #(
       .WIDTH(COUNTER_ROW_W),
-      .DEPTH(COUNTER_ROWS)
+      .DEPTH(ROWS)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (req_read),

@@ -2,20 +2,23 @@ module pzl_meter
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
   import pzl_cfg_pkg::*;
-(
+#(
+    parameter  int unsigned ROWS  = METER_ROWS,
+    localparam int unsigned IDX_W = $clog2(ROWS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // request, position 5
     input logic                   i_pkt,
-    input logic [METER_IDX_W-1:0] i_index,
+    input logic [      IDX_W-1:0] i_index,
     input logic [       TS_W-1:0] i_now,
     input logic [  PKT_LEN_W-1:0] i_bytes,
     input logic [            1:0] i_pre_color,
     input logic                   i_ctrl_write,
     input logic                   i_ctrl_read,
     input logic                   i_ctrl_clear,
-    input logic [METER_IDX_W-1:0] i_ctrl_row,
+    input logic [      IDX_W-1:0] i_ctrl_row,
     input logic [METER_ROW_W-1:0] i_ctrl_wdata,
 
     // position 9
@@ -34,9 +37,9 @@ module pzl_meter
   localparam int unsigned AHEAD = 4;
 
   // request decode
-  logic                   req_read;
-  logic                   req_writer;
-  logic [METER_IDX_W-1:0] req_row;
+  logic             req_read;
+  logic             req_writer;
+  logic [IDX_W-1:0] req_row;
 
   assign req_read   = i_pkt || i_ctrl_read;
   assign req_writer = i_pkt || i_ctrl_write || i_ctrl_clear;
@@ -66,11 +69,11 @@ module pzl_meter
   end
 
   // slot data
-  logic       [METER_IDX_W-1:0] index_r    [9:6];
-  logic       [       TS_W-1:0] now_p6_r;
-  logic       [  PKT_LEN_W-1:0] bytes_r    [7:6];
-  logic       [            1:0] pre_r      [8:6];
-  meter_row_t                   wdata_p6_r;
+  logic       [    IDX_W-1:0] index_r    [9:6];
+  logic       [     TS_W-1:0] now_p6_r;
+  logic       [PKT_LEN_W-1:0] bytes_r    [7:6];
+  logic       [          1:0] pre_r      [8:6];
+  meter_row_t                 wdata_p6_r;
 
   always_ff @(posedge i_clk) begin
     index_r[6] <= req_row;
@@ -129,7 +132,7 @@ module pzl_meter
 
   pzl_ram_1r1w #(
       .WIDTH(METER_ROW_W),
-      .DEPTH(METER_ROWS)
+      .DEPTH(ROWS)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (req_read),

@@ -2,35 +2,38 @@ module pzl_salu
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
   import pzl_cfg_pkg::*;
-(
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_pkt,
-    input  salu_instr_t                      i_instr,
-    input  logic        [              31:0] i_operand,
-    input  logic        [     RES_IDX_W-1:0] i_index,
-    input  logic                             i_ctrl_write,
-    input  logic                             i_ctrl_read,
-    input  logic                             i_ctrl_clear,
-    input  logic        [SALU_ROW_IDX_W-1:0] i_ctrl_row,
-    input  logic        [    SALU_ROW_W-1:0] i_ctrl_wdata,
-    output logic                             o_pred,
-    output logic                             o_out_valid,
-    output cont_idx_t                        o_out_cont,
-    output logic        [              31:0] o_out_value,
-    output logic        [    SALU_ROW_W-1:0] o_ctrl_rdata
+#(
+    parameter int unsigned ROWS = SALU_ROWS,
+    localparam int unsigned ROW_IDX_W = $clog2(ROWS)
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_pkt,
+    input  salu_instr_t                  i_instr,
+    input  logic        [          31:0] i_operand,
+    input  logic        [ RES_IDX_W-1:0] i_index,
+    input  logic                         i_ctrl_write,
+    input  logic                         i_ctrl_read,
+    input  logic                         i_ctrl_clear,
+    input  logic        [ ROW_IDX_W-1:0] i_ctrl_row,
+    input  logic        [SALU_ROW_W-1:0] i_ctrl_wdata,
+    output logic                         o_pred,
+    output logic                         o_out_valid,
+    output cont_idx_t                    o_out_cont,
+    output logic        [          31:0] o_out_value,
+    output logic        [SALU_ROW_W-1:0] o_ctrl_rdata
 );
 
   localparam int unsigned CELL_W = 64;
   localparam int unsigned NUM_CMP = 2;
   localparam int unsigned OFFSET_W = $clog2(SALU_ROW_W);
-  localparam int unsigned BIT_ADDR_W = SALU_ROW_IDX_W + OFFSET_W;
+  localparam int unsigned BIT_ADDR_W = ROW_IDX_W + OFFSET_W;
   localparam int unsigned UNIT_SHIFT_W = 3;
   localparam int unsigned BYTE_SHIFT = 3;
 
   // everything the loop needs, decoded at position 5
   typedef struct packed {
-    logic [SALU_ROW_IDX_W-1:0]                 row;
+    logic [ROW_IDX_W-1:0]                      row;
     cell_width_e                               width;
     logic [CELL_W-1:0]                         cell_mask;
     logic [CELL_W-1:0]                         hi_mask;
@@ -133,7 +136,7 @@ module pzl_salu
     cmp_phv          = {ctrl.cmp1_phv, ctrl.cmp0_phv};
     cmp_const        = {const1, const0};
 
-    req_p5.row       = i_pkt ? bit_addr[OFFSET_W+:SALU_ROW_IDX_W] : i_ctrl_row;
+    req_p5.row       = i_pkt ? bit_addr[OFFSET_W+:ROW_IDX_W] : i_ctrl_row;
     req_p5.width     = ctrl.width;
     req_p5.cell_mask = cell_mask;
     req_p5.hi_mask   = ctrl.paired ? cell_mask : '0;
@@ -166,18 +169,18 @@ module pzl_salu
   assign unused_operand_sel = ^i_instr.operand;
 
   // forwarding source of the loop input, chosen one clock ahead
-  logic                          pkt_p6_r;
-  logic                          read_p6_r;
-  logic                          replace_p6_r;
-  logic                          request_p6_r;
-  logic                          near_hit_p6_r;
-  logic                          far_hit_p6_r;
-  request_t                      req_p6_r;
-  logic                          request_p7_r;
-  logic                          write_p7_r;
-  logic     [SALU_ROW_IDX_W-1:0] row_p7_r;
-  logic                          near_hit_p5;
-  logic                          far_hit_p5;
+  logic                     pkt_p6_r;
+  logic                     read_p6_r;
+  logic                     replace_p6_r;
+  logic                     request_p6_r;
+  logic                     near_hit_p6_r;
+  logic                     far_hit_p6_r;
+  request_t                 req_p6_r;
+  logic                     request_p7_r;
+  logic                     write_p7_r;
+  logic     [ROW_IDX_W-1:0] row_p7_r;
+  logic                     near_hit_p5;
+  logic                     far_hit_p5;
 
   assign near_hit_p5 = request_p5 && request_p6_r && (req_p6_r.row == req_p5.row);
   assign far_hit_p5  = request_p5 && request_p7_r && (row_p7_r == req_p5.row);
@@ -210,7 +213,7 @@ module pzl_salu
 
   pzl_ram_1r1w #(
       .WIDTH(SALU_ROW_W),
-      .DEPTH(SALU_ROWS)
+      .DEPTH(ROWS)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (i_pkt || i_ctrl_read),
