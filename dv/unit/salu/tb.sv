@@ -429,6 +429,19 @@ module tb;
     end
   endfunction
 
+  // how the second packet's unit lies against the first one's, in one row
+  string FWD_RELATIONS[6] = '{"same", "neighbour", "pair_hi", "hi_pair", "narrow", "wide"};
+
+  function automatic bit fwd_case_exists(string rel, int width, bit paired);
+    case (rel)
+      "neighbour": return !(width == 3 && paired);
+      "pair_hi", "hi_pair": return paired;
+      "narrow": return width > 0;
+      "wide": return width < 3 && !paired;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   function automatic void plan_bins();
     string wn;
     for (int w = 0; w < 4; w++) begin
@@ -497,6 +510,29 @@ module tb;
       end
     end
     plan("reset_then_request");
+    foreach (FWD_RELATIONS[r]) begin
+      for (int w = 0; w < 4; w++) begin
+        for (int pr = 0; pr < 2; pr++) begin
+          if (!fwd_case_exists(FWD_RELATIONS[r], w, pr[0])) continue;
+          for (int d = 1; d <= 3; d++) begin
+            plan($sformatf(
+                 "fwd_%s_w%0d_%s_d%0d",
+                 FWD_RELATIONS[r],
+                 8 << w,
+                 choose(
+                     pr[0], "paired", "single"
+                 ),
+                 d
+                 ));
+          end
+        end
+      end
+    end
+    for (int w = 0; w < 4; w++) begin
+      for (int pr = 0; pr < 2; pr++) begin
+        plan($sformatf("ctrl_split_w%0d_%s", 8 << w, choose(pr[0], "paired", "single")));
+      end
+    end
   endfunction
 
   // outputs of the request two clocks back
@@ -1067,6 +1103,141 @@ module tb;
     end
   endtask
 
+  // an update that changes the cell whatever the comparators say
+  function automatic salu_instr_t changing_instr(int width, bit paired);
+    salu_instr_t ins = rand_instr();
+    ins.ctrl.width   = cell_width_e'(width);
+    ins.ctrl.paired  = paired;
+    ins.ctrl.lo_cond = 4'hF;
+    ins.ctrl.hi_cond = 4'hF;
+    ins.ctrl.lo_op   = (rand_below(2) == 0) ? SUPD_ADD : SUPD_RSUB;
+    ins.ctrl.hi_op   = (rand_below(2) == 0) ? SUPD_ADD : SUPD_SUB;
+    if (rand_below(2) == 0) ins.ctrl.out_sel = (rand_below(2) == 0) ? SOUT_OLD_LO : SOUT_OLD_HI;
+    return ins;
+  endfunction
+
+  // the unit of B for relation rel against A's unit in one row
+  task automatic second_unit(string rel, salu_instr_t ia, index_t na, output salu_instr_t ib,
+                             output index_t nb);
+    int unsigned row = unit_row(ia, na);
+    int unsigned off = unit_offset(ia, na);
+    int unsigned w = cell_width(ia);
+    int unsigned slot;
+    case (rel)
+      "same": begin
+        ib = changing_instr(ia.ctrl.width, ia.ctrl.paired);
+        nb = na;
+      end
+      "neighbour": begin
+        ib = changing_instr(ia.ctrl.width, ia.ctrl.paired);
+        slot = off / unit_width(ia);
+        slot = (slot + 1 + rand_below(SALU_ROW_W / unit_width(ia) - 1)) %
+            (SALU_ROW_W / unit_width(ia));
+        nb = index_of(ib, row, slot, 0);
+      end
+      "pair_hi": begin
+        // A is a pair, B the single cell on its hi half
+        ib = changing_instr(ia.ctrl.width, 1'b0);
+        nb = index_of(ib, row, (off + w) / w, 0);
+      end
+      "hi_pair": begin
+        // A is the single cell on B's hi half; the caller swaps the order
+        ib = changing_instr(ia.ctrl.width, 1'b0);
+        nb = index_of(ib, row, (off + w) / w, 0);
+      end
+      "narrow": begin
+        ib   = changing_instr(rand_below(ia.ctrl.width), 1'b0);
+        slot = (off + rand_below(unit_width(ia))) / cell_width(ib);
+        nb   = index_of(ib, row, slot, 0);
+      end
+      default: begin
+        ib = changing_instr(ia.ctrl.width + 1, rand_below(2));
+        nb = index_of(ib, row, off / unit_width(ib), 0);
+      end
+    endcase
+  endtask
+
+  // two updates of one row at distances 1 to 3, every width and relation, then a read
+  task automatic phase_forward();
+    salu_instr_t ia;
+    salu_instr_t ib;
+    salu_instr_t first;
+    salu_instr_t second;
+    index_t na;
+    index_t nb;
+    index_t n_first;
+    index_t n_second;
+    int unsigned row;
+    foreach (FWD_RELATIONS[r]) begin
+      for (int width = 0; width < 4; width++) begin
+        for (int pr = 0; pr < 2; pr++) begin
+          if (!fwd_case_exists(FWD_RELATIONS[r], width, pr[0])) continue;
+          for (int d = 1; d <= 3; d++) begin
+            for (int rep = 0; rep < 4; rep++) begin
+              ia  = changing_instr(width, pr[0]);
+              row = hot[rand_below(HOT_ROWS)] % (max_row(ia) + 1);
+              na  = index_of(ia, row, rand_slot(ia), 0);
+              second_unit(FWD_RELATIONS[r], ia, na, ib, nb);
+              first = ia;
+              n_first = na;
+              second = ib;
+              n_second = nb;
+              if (FWD_RELATIONS[r] == "hi_pair") begin
+                first = ib;
+                n_first = nb;
+                second = ia;
+                n_second = na;
+              end
+              step(pkt_req(first, rand64(), n_first));
+              filler_clocks(d - 1, row);
+              step(pkt_req(second, rand64(), n_second));
+              if (rep[0]) step(pkt_req(first, rand64(), n_first));
+              step(ctrl_req(REQ_READ, row, '0));
+            end
+            hit($sformatf(
+                "fwd_%s_w%0d_%s_d%0d",
+                FWD_RELATIONS[r],
+                8 << width,
+                choose(
+                    pr[0], "paired", "single"
+                ),
+                d
+                ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // a control slot between two updates of one unit, at every split of distances 1 to 3
+  task automatic phase_ctrl_split();
+    salu_instr_t ins;
+    index_t n;
+    int unsigned row;
+    req_kind_e kinds[3] = '{REQ_WRITE, REQ_READ, REQ_CLEAR};
+    for (int width = 0; width < 4; width++) begin
+      for (int pr = 0; pr < 2; pr++) begin
+        foreach (kinds[k]) begin
+          for (int d1 = 1; d1 <= 3; d1++) begin
+            for (int d2 = 1; d2 <= 3; d2++) begin
+              ins = changing_instr(width, pr[0]);
+              row = hot[rand_below(HOT_ROWS)] % (max_row(ins) + 1);
+              n   = index_of(ins, row, rand_slot(ins), 0);
+              step(pkt_req(ins, rand64(), n));
+              filler_clocks(d1 - 1, row);
+              step(ctrl_req(kinds[k], row, (rand_below(4) == 0) ? '0 : rand_row()));
+              filler_clocks(d2 - 1, row);
+              step(pkt_req(changing_instr(width, pr[0]), rand64(), n));
+              step(pkt_req(changing_instr(width, pr[0]), rand64(), n));
+              step(ctrl_req(REQ_READ, row, '0));
+            end
+          end
+        end
+        hit($sformatf("ctrl_split_w%0d_%s", 8 << width, choose(pr[0], "paired", "single")));
+      end
+    end
+  endtask
+
   // random streams over a few hot rows
   task automatic phase_random(int unsigned clocks);
     salu_instr_t ins;
@@ -1160,6 +1331,8 @@ module tb;
     phase_alternate();
     phase_row_cells();
     phase_ctrl_between();
+    phase_forward();
+    phase_ctrl_split();
     phase_random(random_clocks);
     phase_reset();
     repeat (DRAIN_CLOCKS) step(idle_req());
