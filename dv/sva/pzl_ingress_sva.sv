@@ -148,6 +148,15 @@ module pzl_ingress_sva
       !claim_history_r[CLAIM_AHEAD-1] || kind_in == SLOT_IDLE)
   else $error("pzl_ingress_sva: slot taken in a clock claimed by a parser re-entry");
 
+  // the clock behind a read-and-clear stays idle
+  a_ingress_clear_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_rst_n
+  ) || !$past(
+      ctrl_take && i_ctrl_req.ctrl.op == OP_READ_CLEAR
+  ) || kind_in == SLOT_IDLE)
+  else $error("pzl_ingress_sva: slot taken in the clock behind a read-and-clear");
+
   // every slot leaves once, in order, two clocks after it was taken
   a_ingress_slot_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,2 +1,3 @@
 -f rtl/stage/stage.f
 dv/unit/salu/tb.sv
+dv/sva/pzl_salu_sva.sv
