@@ -33,6 +33,9 @@ module pzl_meter
   localparam int unsigned NEED_W = PKT_LEN_W + METER_TOKEN_FRAC;
   localparam int unsigned ELAPSED_W = $clog2(METER_ELAPSED_MAX + 1);
   localparam int unsigned BUCKETS_W = 2 * TOKEN_W;
+  localparam int unsigned MANT_W = 12;
+  localparam int unsigned EXP_W = RATE_W - MANT_W;
+  localparam int unsigned SCALED_W = ELAPSED_W + (1 << EXP_W) - 1;
   // slots ahead whose writes a read can miss, from position 6 to 9
   localparam int unsigned AHEAD = 4;
 
@@ -157,7 +160,6 @@ module pzl_meter
   // elapsed meter time
   logic [     TS_W-1:0] since;
   logic [ELAPSED_W-1:0] elapsed;
-  logic [ELAPSED_W-1:0] elapsed_p7_r;
 
   assign since = now_p6_r - old_p6.last;
 
@@ -185,6 +187,16 @@ module pzl_meter
       row_p6 = wdata_p6_r;
     end
   end
+
+  // Each rate's exponent is applied to the elapsed time here rather than to its
+  // product, so the refill clock has the multiply and the subtracts only.
+  logic [SCALED_W-1:0] scaled_c;
+  logic [SCALED_W-1:0] scaled_p;
+  logic [SCALED_W-1:0] scaled_c_p7_r;
+  logic [SCALED_W-1:0] scaled_p_p7_r;
+
+  assign scaled_c = SCALED_W'(elapsed) << row_p6.cir[RATE_W-1:MANT_W];
+  assign scaled_p = SCALED_W'(elapsed) << row_p6.pir[RATE_W-1:MANT_W];
 
   // token base at position 6 from the two farthest slots or the ram; the two nearest
   // slots have no tokens yet and are taken at position 7
@@ -216,7 +228,8 @@ module pzl_meter
 
   always_ff @(posedge i_clk) begin
     row_p7_r       <= row_p6;
-    elapsed_p7_r   <= elapsed;
+    scaled_c_p7_r  <= scaled_c;
+    scaled_p_p7_r  <= scaled_p;
     base_p7_r      <= base_p6;
     loop_sel_p7_r  <= ahead_p6_r[1] && pkt_r[7];
     fixed_sel_p7_r <= ahead_p6_r[1] && !pkt_r[7];
@@ -248,11 +261,12 @@ module pzl_meter
       .ELAPSED_W(ELAPSED_W),
       .BURST_W  (BURST_W),
       .BYTES_W  (PKT_LEN_W),
-      .RATE_W   (RATE_W)
+      .MANT_W   (MANT_W),
+      .EXP_W    (EXP_W)
   ) u_refill_c (
       .i_clk      (i_clk),
-      .i_elapsed  (elapsed_p7_r),
-      .i_rate     (row_p7_r.cir),
+      .i_scaled   (scaled_c_p7_r),
+      .i_mant     (row_p7_r.cir[MANT_W-1:0]),
       .i_burst    (row_p7_r.cbs),
       .i_bytes    (bytes_r[7]),
       .o_refill   (refill_c),
@@ -270,11 +284,12 @@ module pzl_meter
       .ELAPSED_W(ELAPSED_W),
       .BURST_W  (BURST_W),
       .BYTES_W  (PKT_LEN_W),
-      .RATE_W   (RATE_W)
+      .MANT_W   (MANT_W),
+      .EXP_W    (EXP_W)
   ) u_refill_p (
       .i_clk      (i_clk),
-      .i_elapsed  (elapsed_p7_r),
-      .i_rate     (row_p7_r.pir),
+      .i_scaled   (scaled_p_p7_r),
+      .i_mant     (row_p7_r.pir[MANT_W-1:0]),
       .i_burst    (row_p7_r.pbs),
       .i_bytes    (bytes_r[7]),
       .o_refill   (refill_p),

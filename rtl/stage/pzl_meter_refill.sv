@@ -1,20 +1,22 @@
 module pzl_meter_refill
   import pzl_cfg_pkg::*;
 #(
-    parameter int unsigned ELAPSED_W = 24,
-    parameter int unsigned BURST_W   = 24,
-    parameter int unsigned BYTES_W   = 14,
-    parameter int unsigned RATE_W    = 16,
-    localparam int unsigned TOKEN_W = BURST_W + METER_TOKEN_FRAC,
-    localparam int unsigned NEED_W  = BYTES_W + METER_TOKEN_FRAC
+    parameter  int unsigned ELAPSED_W = 24,
+    parameter  int unsigned BURST_W   = 24,
+    parameter  int unsigned BYTES_W   = 14,
+    parameter  int unsigned MANT_W    = 12,
+    parameter  int unsigned EXP_W     = 4,
+    localparam int unsigned SCALED_W  = ELAPSED_W + (1 << EXP_W) - 1,
+    localparam int unsigned TOKEN_W   = BURST_W + METER_TOKEN_FRAC,
+    localparam int unsigned NEED_W    = BYTES_W + METER_TOKEN_FRAC
 ) (
     input logic i_clk,
 
     // refill clock
-    input logic [ELAPSED_W-1:0] i_elapsed,
-    input logic [   RATE_W-1:0] i_rate,
-    input logic [  BURST_W-1:0] i_burst,
-    input logic [  BYTES_W-1:0] i_bytes,
+    input logic [SCALED_W-1:0] i_scaled,
+    input logic [  MANT_W-1:0] i_mant,
+    input logic [ BURST_W-1:0] i_burst,
+    input logic [ BYTES_W-1:0] i_bytes,
 
     // token loop clock
     output logic [TOKEN_W-1:0] o_refill,
@@ -28,24 +30,15 @@ module pzl_meter_refill
     output logic [TOKEN_W-1:0] o_cap_left
 );
 
-  localparam int unsigned MANT_W = 12;
-  localparam int unsigned EXP_W = RATE_W - MANT_W;
-  localparam int unsigned PRODUCT_W = ELAPSED_W + MANT_W;
-  localparam int unsigned REFILL_W = PRODUCT_W + (1 << EXP_W) - 1;
+  localparam int unsigned REFILL_W = SCALED_W + MANT_W;
 
-  logic [   MANT_W-1:0] mant;
-  logic [    EXP_W-1:0] exponent;
-  logic [PRODUCT_W-1:0] product;
-  logic [ REFILL_W-1:0] refill;
-  logic [  TOKEN_W-1:0] cap;
-  logic [   NEED_W-1:0] need;
+  logic [REFILL_W-1:0] refill;
+  logic [ TOKEN_W-1:0] cap;
+  logic [  NEED_W-1:0] need;
 
-  assign mant     = i_rate[MANT_W-1:0];
-  assign exponent = i_rate[RATE_W-1:MANT_W];
-  assign product  = PRODUCT_W'(i_elapsed) * PRODUCT_W'(mant);
-  assign refill   = REFILL_W'(product) << exponent;
-  assign cap      = {i_burst, METER_TOKEN_FRAC'(0)};
-  assign need     = {i_bytes, METER_TOKEN_FRAC'(0)};
+  assign refill = REFILL_W'(i_scaled) * REFILL_W'(i_mant);
+  assign cap    = {i_burst, METER_TOKEN_FRAC'(0)};
+  assign need   = {i_bytes, METER_TOKEN_FRAC'(0)};
 
   // terms that let the loop compare and add the tokens only once
   always_ff @(posedge i_clk) begin
