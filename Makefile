@@ -41,6 +41,7 @@ help:
 	@echo "make coverage   every test in Verilator with line, branch and toggle coverage"
 	@echo "make vl-test    every test in Verilator without coverage"
 	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest, with equivalence checks"
+	@echo "make synth-unit U=module   one module alone, with its equivalence check"
 	@echo "make pnr        layout of $(PNR_TOP) in the stock OpenROAD flow (after synth)"
 	@echo "make formal     SymbiYosys jobs in formal/"
 	@echo "make mutants    mutation run over the mutant table in dv/mutants"
@@ -110,6 +111,15 @@ endef
 
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_rules,$(unit),)))
 $(eval $(call synth_rules,$(TOP),$(SYNTH_UNITS)))
+
+# one module alone, such as a stateful unit
+UNIT_ALONE := $(filter-out $(SYNTH_UNITS) $(TOP),$(U))
+$(foreach unit,$(UNIT_ALONE),$(eval $(call synth_rules,$(unit),)))
+
+.PHONY: synth-unit
+synth-unit:
+	@test -n "$(U)" || { echo "synth-unit: name the module, U=name"; exit 1; }
+	@$(MAKE) --no-print-directory $(BUILD)/synth/$(U)/equiv.done
 
 # stages 1 to 11 take their entry slot through the dependency select, which
 # stage 0 does not have, so the stage is built a second time as stage 1
