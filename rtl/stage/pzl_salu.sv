@@ -325,9 +325,9 @@ module pzl_salu
     end
   end
 
-  // position 6: the loop clock. Its register path holds the byte select, one
-  // level of compare or add, and the update selects; the ram data takes the
-  // extract instead and joins at the last select before the arithmetic.
+  // Position 6 is the loop clock. From the loop registers it holds the byte
+  // select, one level of compare or add and the update selects. The ram data
+  // takes the extract instead and joins at the last select before the arithmetic.
   logic [CELL_W-1:0] lo_new_r;
   logic [CELL_W-1:0] hi_new_r;
   logic [UNIT_W-1:0] loop_cells;
@@ -429,8 +429,7 @@ module pzl_salu
     endcase
   end
 
-  // position 7: new cells merged into the row after the loop; a control write or clear
-  // replaces all of it
+  // position 7: new cells merged into the row, or the row replaced by a control slot
   logic [SALU_ROW_W-1:0] prior_p7_r;
 
   always_ff @(posedge i_clk) begin
