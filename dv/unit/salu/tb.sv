@@ -532,6 +532,7 @@ module tb;
       for (int pr = 0; pr < 2; pr++) begin
         plan($sformatf("ctrl_split_w%0d_%s", 8 << w, choose(pr[0], "paired", "single")));
       end
+      plan($sformatf("single_hi_w%0d", 8 << w));
     end
   endfunction
 
@@ -1238,6 +1239,44 @@ module tb;
     end
   endtask
 
+  // a single cell's hi reads as zero beside nonzero neighbours, from the ram and forwarded
+  task automatic phase_single_hi();
+    salu_instr_t ins;
+    salu_instr_t near;
+    row_t data;
+    index_t n;
+    int unsigned row;
+    int unsigned slot;
+    int unsigned w;
+    for (int width = 0; width < 4; width++) begin
+      for (int rep = 0; rep < 12; rep++) begin
+        ins = changing_instr(width, 1'b0);
+        ins.ctrl.cmp0_hi = 1'b1;
+        ins.ctrl.cmp0_op = SCMP_EQ;
+        ins.ctrl.cmp0_phv = 1'b0;
+        ins.const0 = '0;
+        ins.ctrl.cmp1_hi = rep[0];
+        ins.ctrl.out_sel = rep[1] ? SOUT_NEW_HI : SOUT_OLD_HI;
+        if (rep % 4 == 3) ins.ctrl.out_sel = SOUT_CMP0;
+        ins.out_cont = cont_idx_t'(rand_below(NUM_CONT));
+        w = cell_width(ins);
+        row = hot[rand_below(HOT_ROWS)];
+        slot = rand_slot(ins);
+        n = index_of(ins, row, slot, 0);
+        data = '1 ^ (row_t'(rand64()) << 64);
+        step(ctrl_req(REQ_WRITE, row, data));
+        if (rep >= 6) begin
+          // the cell above it updated just ahead, so the row is forwarded
+          near = changing_instr(width, 1'b0);
+          step(pkt_req(near, rand64(), index_of(near, row, (slot + 1) % (SALU_ROW_W / w), 0)));
+        end
+        step(pkt_req(ins, rand64(), n));
+        step(ctrl_req(REQ_READ, row, '0));
+      end
+      hit($sformatf("single_hi_w%0d", 8 << width));
+    end
+  endtask
+
   // random streams over a few hot rows
   task automatic phase_random(int unsigned clocks);
     salu_instr_t ins;
@@ -1333,6 +1372,7 @@ module tb;
     phase_ctrl_between();
     phase_forward();
     phase_ctrl_split();
+    phase_single_hi();
     phase_random(random_clocks);
     phase_reset();
     repeat (DRAIN_CLOCKS) step(idle_req());
