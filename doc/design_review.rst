@@ -5,7 +5,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added the cases
-marked R2, and a fault found during design is marked D. The table keeps each
+marked R2, and a fault found during design is marked D. The rework of the
+read-modify-write loops was reviewed the same way, and its cases are marked L.
+The table keeps each
 failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
@@ -217,3 +219,77 @@ failing case, its severity, the fix, and the test or run that covers it.
      - false alarm
      - The check skips the clock after reset.
      - ``top_reset_traffic`` (one-clock resets on odd seeds).
+   * - D-8
+     - Found in synthesis. The SALU's one-clock read-modify-write loop held
+       the forwarding select of the whole row, the cell extract shifter, the
+       compare or add, the update selects and the merge of the new cells into
+       the 128-bit row. It met the clock by 16 ps in the synthesis estimate.
+     - timing
+     - The loop registers hold the new cells only. The row for the next
+       slot's cells (the row before the slot ahead, a control slot's
+       replacement value, or the row written two slots ahead) is chosen at
+       position 5 and registered, and each cell byte that the slot ahead
+       updated is taken from the loop registers by a one-hot select set at
+       position 5. The new cells are merged into the row at position 7,
+       ahead of the RAM write. The loop holds that byte select, one level of
+       compare or add, and the update selects. Ports and positions are
+       unchanged.
+     - ``salu`` unit bench (two updates of one row at distances 1 to 3, same
+       cell, neighbouring cell, pair and single on its hi half, narrower and
+       wider overlapping cells, every width; a control slot between two
+       updates at every split); ``top_salu_throughput``,
+       ``top_salu_distances``; ``make synth-unit U=pzl_salu`` (met with
+       20 ps and 983 ps to spare in a build for speed, against 16 ps and
+       798 ps before).
+   * - D-9
+     - Found in synthesis. The meter's refill clock held the 24 x 12
+       product, the rate exponent shift of the product and the subtracts
+       against the burst size and the packet's need, and met the clock by
+       2 ps in the synthesis estimate.
+     - timing
+     - The exponent shifts the elapsed time at action clock 0, so the
+       refill clock holds the product and the subtracts only.
+     - ``meter`` unit bench; ``top_counters_meters``;
+       ``make synth-unit U=pzl_meter`` (met with 21 ps, against 2 ps
+       before).
+   * - L-1
+     - The first loop plan took the RAM data through the cell extract and the
+       byte select of the forwarded bytes before the arithmetic, so the path
+       from the RAM to the new cells and to ``o_pred`` was no shorter than
+       the old loop.
+     - timing
+     - Forwarded bytes are selected only in the forwarded branch. The RAM
+       data takes the extract alone and joins at the last select before the
+       arithmetic, and the extract's byte positions are registered at
+       position 5.
+     - ``make synth-unit U=pzl_salu`` (worst path from the RAM's tile select
+       to ``o_pred``).
+   * - L-2
+     - An assertion comparing the forwarded cells, before the slot ahead's
+       bytes are put in, with the whole row would fire on every update of
+       one cell in consecutive clocks, and it shares the hit decision with
+       the design, so a wrong choice would pass it.
+     - false alarm
+     - The cells after the byte select are compared with the whole row, and
+       the whole row with the last two writes of the RAM's write port, kept
+       apart from the hit logic.
+     - ``salu`` unit bench and every top-level test with assertions on.
+   * - L-3
+     - The plan extracted a single cell's hi from the row, where the
+       specification reads it as zero. A comparator on hi or an output of
+       the old or new hi would see the neighbouring cell.
+     - data corruption
+     - A single cell picks no hi byte, so hi reads as zero from the RAM and
+       from a forwarded row.
+     - ``salu`` unit bench (a single cell with comparator and output on hi
+       beside nonzero neighbours, from the RAM and forwarded, every width).
+   * - L-4
+     - A read-and-clear carries the write-data field of its slot. The plan
+       named the clear's zero only at position 5, so the merge at position 7
+       could write that field instead of zero.
+     - data corruption
+     - One replacement value per slot (the write data, or zero for a
+       read-and-clear) is decoded at position 5 and used by the forwarding
+       and the merge.
+     - ``salu`` unit bench (the write-data input carries random data on
+       every read and read-and-clear); ``top_salu_ctrl_race``.

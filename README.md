@@ -69,6 +69,7 @@ core, and ends with a line `N passed, M failed`. Tests listed in
 `make mutants` runs the mutant table. `make synth` synthesizes the parser
 engine and entry store, the rest of the top, and the stage as stage 0 and as
 stage 1, at the ASAP7 slow corner, and proves each netlist equal to its RTL.
+`make synth-unit U=module` does the same for one module alone.
 `make vl-test` runs the tests in Verilator from one build per file list, and
 `make coverage` does the same with line, branch and toggle coverage of
 `rtl/`. `make help` lists all targets. The commands of the simulator, synthesis, router and equivalence
@@ -89,6 +90,9 @@ checker are in `tools/` (see `tools/README.rst`).
 | Parser engine | met | met with 8 ps; 279,495 cells; proved equal | `make synth` |
 | Parser entry store | met | met with 18 ps; 379,457 cells; proved equal | `make synth` |
 | Rest of the top (stages and parser units as black boxes) | met | met with 9 ps; 1,066,520 cells, 153,728 registers; proved equal | `make synth` (top step) |
+| SALU alone at 2.778 ns, slow corner | met | met with 20 ps; 983 ps to spare in a build for speed; 14,888 cells, 1,475 registers; netlist proved equal to the RTL | `make synth-unit U=pzl_salu` |
+| Meters alone | met | met with 21 ps; 9,913 cells, 2,214 registers; proved equal | `make synth-unit U=pzl_meter` |
+| Counters alone | met | met with 24 ps; 1,807 ps to spare in a build for speed; 8,046 cells, 724 registers; proved equal | `make synth-unit U=pzl_counter` |
 | Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
 | Verilation of the top-level testbench | | 353 s with optimization, one build for every top-level test | `make vl-test` |
 | Mutants | every row killed, at most 2 waived | 68 rows: 63 killed, 5 waived as equivalent (three of them proved) | `make mutants` |
@@ -101,10 +105,11 @@ figures come from the steps' own make targets run one after another on the
 current RTL, not from one call of `make synth`. The
 stage is built twice because stage 0 has no dependency select at its entry;
 stages 1 to 11 missed by 4.7 ns in the gateway's container-valid read until
-it was rewritten as an indexed read. The units were also synthesized alone:
-SALU met with 16 ps (netlist proved equal to the RTL), ternary block with 1 ps,
-counters with 24 ps and meters with 2 ps. The design has not been placed and
-routed, and no timing after layout exists.
+it was rewritten as an indexed read. The ternary block alone met with 1 ps in
+an earlier run, which was not repeated with `make synth-unit`. Synthesis trades spare time for area, so its margin
+stays small whatever the depth of the logic. Where it reports the time that a
+build for speed would have to spare, the table gives that figure too. The
+design has not been placed and routed, and no timing after layout exists.
 
 ## Known issues
 
@@ -122,9 +127,9 @@ routed, and no timing after layout exists.
   margins are 6 to 18 ps.
 - The synthesis rule's netlist does not depend on the RTL files, so after an
   RTL change `make synth` needs a new `BUILD` folder (or the old one removed).
-- The SALU's one-clock loop holds, besides one add or compare and the select,
-  the cell extract shifter and the merge of the new cell into its row. It
-  meets the clock in synthesis, with little margin.
+- The stage and top figures of `make synth` predate the rework of the SALU
+  and meter loops. Only the SALU, meters and counters alone were synthesized
+  and proved after it (`make synth-unit`).
 - `rtl/stage/pzl_stage.sv` is still the largest stage file, at about 540
   lines, because the four stateful units stay directly under the stage.
 - `make pnr` and `make formal` have not been run; no formal properties are
@@ -145,8 +150,9 @@ routed, and no timing after layout exists.
 - In `make synth` the parser engine is synthesized and proved at its default
   parameter; engine 0, which applies no extractions, is proved only as part of
   the top at its pins.
-- Timing margins before layout are thin in the VLIW adder paths, the SALU
-  loop, the ternary compare clock, the meter products and the parser engine,
+- Timing margins before layout are thin in the VLIW adder paths, the SALU's
+  path from the RAM read through the cell arithmetic to its predicate, the
+  ternary compare clock, the meter's refill product and the parser engine,
   and the action-data RAM write data drives 30 macro pins from one cell until
   the router buffers it.
 - The parser is large (about 2.5 million cells), and a stage is about 1.5
