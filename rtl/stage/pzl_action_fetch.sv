@@ -30,14 +30,16 @@ module pzl_action_fetch
     output logic       [VLIW_CHUNK_W-1:0] o_ctrl_rdata
 );
 
-  logic                    data_write;
-  logic [VLIW_CHUNK_W-1:0] wdata_r;
+  logic            data_write;
+  logic [AD_W-1:0] ad_wdata_r;
 
-  // shared write data, zero for init and deferred clears
+  // Each RAM has its own write-data register, loaded only for its own control write and zero
+  // otherwise (init rows and deferred clears). The load conditions differ, so synthesis keeps
+  // the copies apart and no bit drives the pins of more than one RAM.
   assign data_write = (i_ad_ctrl || i_instr_ctrl) && i_ctrl_write;
 
   always_ff @(posedge i_clk) begin
-    wdata_r <= data_write ? i_ctrl_wdata : '0;
+    ad_wdata_r <= (i_ad_ctrl && i_ctrl_write) ? i_ctrl_wdata[AD_W-1:0] : '0;
   end
 
   // action data
@@ -98,7 +100,7 @@ module pzl_action_fetch
       .i_en   (ad_en_r),
       .i_we   (ad_we_r),
       .i_addr (ad_addr_r),
-      .i_wdata(wdata_r[AD_W-1:0]),
+      .i_wdata(ad_wdata_r),
       .o_rdata(ad_rdata)
   );
 
@@ -119,6 +121,7 @@ module pzl_action_fetch
   logic [VLIW_CHUNKS-1:0][    ACTION_W-1:0] instr_addr_r;
   logic [VLIW_CHUNKS-1:0][VLIW_CHUNK_W-1:0] instr_rdata;
   logic [VLIW_CHUNKS-1:0][VLIW_CHUNK_W-1:0] instr_data;
+  logic [VLIW_CHUNKS-1:0][VLIW_CHUNK_W-1:0] instr_wdata_r;
 
   assign instr_read_row  = i_fetch ? i_action : i_ctrl_action;
   assign instr_write_row = i_init_instr ? i_ctrl_row[ACTION_W-1:0] : i_ctrl_action;
@@ -159,8 +162,9 @@ module pzl_action_fetch
     end
 
     always_ff @(posedge i_clk) begin
-      instr_addr_r[c] <= instr_write[c] ? instr_write_row :
+      instr_addr_r[c]  <= instr_write[c] ? instr_write_row :
           (instr_drain[c] ? instr_drain_row[c] : instr_read_row);
+      instr_wdata_r[c] <= (chunk_ctrl && i_ctrl_write) ? i_ctrl_wdata : '0;
     end
 
     pzl_ram_1rw #(
@@ -171,7 +175,7 @@ module pzl_action_fetch
         .i_en   (instr_en_r[c]),
         .i_we   (instr_we_r[c]),
         .i_addr (instr_addr_r[c]),
-        .i_wdata(wdata_r),
+        .i_wdata(instr_wdata_r[c]),
         .o_rdata(instr_rdata[c])
     );
 
@@ -221,6 +225,16 @@ module pzl_action_fetch
   a_ctrl_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ad_ctrl && i_instr_ctrl))
   else $error("pzl_action_fetch: two control accesses in one clock");
+  a_ad_zero_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ad_we_r && !$past(
+      i_ad_ctrl && i_ctrl_write
+  ) |-> (ad_wdata_r == '0))
+  else $error("pzl_action_fetch: action-data row written with data outside a control write");
+  a_instr_zero_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (instr_we_r != '0) && !$past(
+      i_instr_ctrl && i_ctrl_write
+  ) |-> (instr_wdata_r == '0))
+  else $error("pzl_action_fetch: instruction row written with data outside a control write");
   a_chunk_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_instr_ctrl |-> (32'(i_ctrl_chunk) < VLIW_CHUNKS))
