@@ -21,7 +21,11 @@ module pzl_meter
     // position 9
     output logic                   o_color_valid,
     output logic [            1:0] o_color,
-    output logic [METER_ROW_W-1:0] o_ctrl_rdata
+    output logic [METER_ROW_W-1:0] o_ctrl_rdata,
+
+    // the same a clock early, for the stage's output register
+    output logic [            1:0] o_color_p8,
+    output logic [METER_ROW_W-1:0] o_ctrl_rdata_p8
 );
 
   localparam int unsigned BURST_W = 24;
@@ -406,9 +410,11 @@ module pzl_meter
     rdata_p9_r <= rdata_p8;
   end
 
-  assign o_color_valid = pkt_r[9];
-  assign o_color       = color_p9_r;
-  assign o_ctrl_rdata  = rdata_p9_r;
+  assign o_color_valid   = pkt_r[9];
+  assign o_color         = color_p9_r;
+  assign o_ctrl_rdata    = rdata_p9_r;
+  assign o_color_p8      = color;
+  assign o_ctrl_rdata_p8 = rdata_p8;
 
 `ifndef SYNTHESIS
   a_one_request :
