@@ -46,7 +46,6 @@ rtl/stage/pzl_counter.sv
 rtl/stage/pzl_meter_refill.sv
 rtl/stage/pzl_meter_bucket.sv
 rtl/stage/pzl_meter.sv
-rtl/stage/pzl_stage_out.sv
 rtl/stage/pzl_stage_decode.sv
 rtl/stage/pzl_stage_match.sv
 rtl/stage/pzl_stage_action.sv

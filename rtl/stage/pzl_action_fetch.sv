@@ -228,12 +228,12 @@ module pzl_action_fetch
   a_ad_zero_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ad_we_r && !$past(
       i_ad_ctrl && i_ctrl_write
-  ) |-> (ad_wdata_r == '0))
+  ) |-> !(|ad_wdata_r))
   else $error("pzl_action_fetch: action-data row written with data outside a control write");
   a_instr_zero_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (instr_we_r != '0) && !$past(
       i_instr_ctrl && i_ctrl_write
-  ) |-> (instr_wdata_r == '0))
+  ) |-> !(|instr_wdata_r))
   else $error("pzl_action_fetch: instruction row written with data outside a control write");
   a_chunk_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

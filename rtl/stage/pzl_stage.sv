@@ -179,6 +179,8 @@ module pzl_stage
   logic                                            color_valid;
   logic        [              1:0]                 color;
   logic        [  METER_ROW_W-1:0]                 meter_rdata;
+  logic        [              1:0]                 color_p8;
+  logic        [  METER_ROW_W-1:0]                 meter_rdata_p8;
   logic        [    PKT_LEN_W-1:0]                 pkt_bytes;
   logic        [         TS_W-1:0]                 meter_now;
   logic        [              1:0]                 pre_color;
@@ -270,21 +272,23 @@ module pzl_stage
   );
 
   pzl_meter u_meter (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_pkt        (meter_pkt),
-      .i_index      (result_m5.res_idx[METER_IDX_W-1:0]),
-      .i_now        (meter_now),
-      .i_bytes      (pkt_bytes),
-      .i_pre_color  (pre_color),
-      .i_ctrl_write (meter_write),
-      .i_ctrl_read  (tag_r[POS_SEL].meter && tag_r[POS_SEL].read),
-      .i_ctrl_clear (tag_r[POS_SEL].meter && tag_r[POS_SEL].clear),
-      .i_ctrl_row   (body_r[POS_SEL].ctrl.addr[METER_IDX_W-1:0]),
-      .i_ctrl_wdata (meter_wdata),
-      .o_color_valid(color_valid),
-      .o_color      (color),
-      .o_ctrl_rdata (meter_rdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_pkt          (meter_pkt),
+      .i_index        (result_m5.res_idx[METER_IDX_W-1:0]),
+      .i_now          (meter_now),
+      .i_bytes        (pkt_bytes),
+      .i_pre_color    (pre_color),
+      .i_ctrl_write   (meter_write),
+      .i_ctrl_read    (tag_r[POS_SEL].meter && tag_r[POS_SEL].read),
+      .i_ctrl_clear   (tag_r[POS_SEL].meter && tag_r[POS_SEL].clear),
+      .i_ctrl_row     (body_r[POS_SEL].ctrl.addr[METER_IDX_W-1:0]),
+      .i_ctrl_wdata   (meter_wdata),
+      .o_color_valid  (color_valid),
+      .o_color        (color),
+      .o_ctrl_rdata   (meter_rdata),
+      .o_color_p8     (color_p8),
+      .o_ctrl_rdata_p8(meter_rdata_p8)
   );
 
   // action phv: a packet, or a control slot on its way to a later stage, takes the tap;
@@ -305,11 +309,12 @@ module pzl_stage
     end
   end
 
-  // vliw, action clocks 1 and 2
+  // vliw, action clocks 1 and 2; its result register is the stage's output phv
+  localparam int unsigned COLOR_B = 32'(C_COLOR) - B_BASE;
+  localparam int unsigned READ_H = (CTRL_DATA_BITS - NUM_B * 8) / 16;
+
   phv_t                phv_a1;
   phv_t                vliw_phv;
-  logic [NUM_CONT-1:0] vliw_write_data;
-  logic [NUM_CONT-1:0] vliw_write_valid;
   logic [NUM_PRED-1:0] pred_a1;
 
   always_comb begin
@@ -332,43 +337,110 @@ module pzl_stage
     pred_a1[PRED_SALU1]   = salu_pred[1];
   end
 
+  // Under none a packet, or a control slot for a later stage, keeps the previous stage's
+  // output wherever this stage writes nothing. That output comes straight from the previous
+  // stage's result register one clock after this slot's operands.
+  logic take_prev_a1;
+
+  assign take_prev_a1 = (dep == DEP_NONE) && ((kind_r[POS_VLIW] == SLOT_PKT) ||
+      ((kind_r[POS_VLIW] == SLOT_CTRL) && !tag_r[POS_VLIW].here));
+
+  // values laid over the vliw result: salu 0, salu 1, meter color, meter read data, each
+  // replacing the one before; the choice is made a clock ahead from registered state
+  logic [NUM_SALU-1:0][NUM_CONT-1:0] salu_hit_a1;
+  logic [         7:6]               color_due_r;
+  logic                              color_due_a1;
+  logic                              meter_read_a1;
+  logic [NUM_CONT-1:0]               read_cont;
+  logic [NUM_SALU-1:0][NUM_CONT-1:0] salu_take_a1;
+  logic [NUM_CONT-1:0]               over_a1;
+  logic [NUM_CONT-1:0]               over_valid_a1;
+
+  assign color_due_a1  = color_due_r[7];
+  assign meter_read_a1 = tag_r[POS_VLIW].meter && tag_r[POS_VLIW].read;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CONT; c++) begin
+      read_cont[c] = (c < NUM_B) || ((c >= H_BASE) && (c < H_BASE + READ_H));
+      for (int s = 0; s < NUM_SALU; s++) begin
+        salu_hit_a1[s][c] = salu_out_valid[s] && (salu_out_cont[s] == cont_idx_t'(c));
+      end
+    end
+    for (int c = 0; c < NUM_CONT; c++) begin
+      logic later;
+      later = (meter_read_a1 && read_cont[c]) || (color_due_a1 && (c == 32'(C_COLOR)));
+      salu_take_a1[1][c] = salu_hit_a1[1][c] && !later;
+      salu_take_a1[0][c] = salu_hit_a1[0][c] && !salu_hit_a1[1][c] && !later;
+      over_valid_a1[c] = salu_hit_a1[0][c] || salu_hit_a1[1][c] ||
+          (color_due_a1 && (c == 32'(C_COLOR)));
+      over_a1[c] = over_valid_a1[c] || (meter_read_a1 && read_cont[c]);
+    end
+  end
+
+  logic [NUM_SALU-1:0][NUM_CONT-1:0] salu_take_r;
+  logic                              color_take_r;
+  logic                              meter_take_r;
+  logic [NUM_SALU-1:0][        31:0] salu_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      color_due_r[6] <= 1'b0;
+      color_due_r[7] <= 1'b0;
+      salu_take_r    <= '0;
+      color_take_r   <= 1'b0;
+      meter_take_r   <= 1'b0;
+    end else begin
+      color_due_r[6] <= meter_pkt;
+      color_due_r[7] <= color_due_r[6];
+      salu_take_r    <= salu_take_a1;
+      color_take_r   <= color_due_a1 && !meter_read_a1;
+      meter_take_r   <= meter_read_a1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    salu_value_r <= salu_out_value;
+  end
+
+  // laid-over data, zero in every container that keeps the vliw result
+  phv_data_t over_data;
+
+  always_comb begin
+    over_data = '0;
+    for (int i = 0; i < NUM_B; i++) begin
+      for (int s = 0; s < NUM_SALU; s++) begin
+        over_data.b[i] |= {8{salu_take_r[s][B_BASE+i]}} & salu_value_r[s][7:0];
+      end
+    end
+    for (int i = 0; i < NUM_H; i++) begin
+      for (int s = 0; s < NUM_SALU; s++) begin
+        over_data.h[i] |= {16{salu_take_r[s][H_BASE+i]}} & salu_value_r[s][15:0];
+      end
+    end
+    for (int i = 0; i < NUM_W; i++) begin
+      for (int s = 0; s < NUM_SALU; s++) begin
+        over_data.w[i] |= {32{salu_take_r[s][W_BASE+i]}} & salu_value_r[s];
+      end
+    end
+    over_data[CTRL_DATA_BITS-1:0] |= {CTRL_DATA_BITS{meter_take_r}} &
+        CTRL_DATA_BITS'(meter_rdata_p8);
+    over_data.b[COLOR_B][1:0] |= {2{color_take_r}} & color_p8;
+  end
+
   pzl_vliw u_vliw (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (tag_r[POS_VLIW].run),
-      .i_phv        (phv_a1),
-      .i_instr      (instr_a1),
-      .i_ad         (ad_a1),
-      .i_pred       (pred_a1),
-      .o_phv        (vliw_phv),
-      .o_write_data (vliw_write_data),
-      .o_write_valid(vliw_write_valid)
-  );
-
-  // output phv, with the salu outputs and the meter color laid over the vliw result
-  phv_t out_phv;
-  logic use_prev;
-
-  assign use_prev = (dep == DEP_NONE) && ((kind_r[POS_LAST] == SLOT_PKT) ||
-      ((kind_r[POS_LAST] == SLOT_CTRL) && !tag_r[POS_LAST].here));
-
-  pzl_stage_out u_out (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_salu_valid      (salu_out_valid),
-      .i_salu_cont       (salu_out_cont),
-      .i_salu_value      (salu_out_value),
-      .i_prev_phv        (i_prev.out.phv),
-      .i_run             (tag_r[POS_LAST].run),
-      .i_use_prev        (use_prev),
-      .i_vliw_phv        (vliw_phv),
-      .i_vliw_write_data (vliw_write_data),
-      .i_vliw_write_valid(vliw_write_valid),
-      .i_color_valid     (color_valid),
-      .i_color           (color),
-      .i_meter_read      (tag_r[POS_LAST].meter && tag_r[POS_LAST].read),
-      .i_meter_rdata     (meter_rdata),
-      .o_phv             (out_phv)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_run       (tag_r[POS_VLIW].run),
+      .i_phv       (phv_a1),
+      .i_instr     (instr_a1),
+      .i_ad        (ad_a1),
+      .i_pred      (pred_a1),
+      .i_take_prev (take_prev_a1),
+      .i_over      (over_a1),
+      .i_over_valid(over_valid_a1),
+      .i_prev_phv  (i_prev.out.phv),
+      .i_over_data (over_data),
+      .o_phv       (vliw_phv)
   );
 
   // pipeline registers
@@ -424,7 +496,7 @@ module pzl_stage
     o_next.out.next_table = head_r[POS_LAST].next_table;
     o_next.out.bank       = head_r[POS_LAST].bank;
     o_next.out.ctrl       = head_r[POS_LAST].ctrl;
-    o_next.out.phv        = out_phv;
+    o_next.out.phv        = vliw_phv;
     o_next.match_d1       = slot_of(kind_r[1], body_r[1]);
     o_next.match_d3       = slot_of(kind_r[3], body_r[3]);
     o_next.act_d1         = slot_of(kind_r[POS_VLIW], body_r[POS_VLIW]);
@@ -532,6 +604,62 @@ module pzl_stage
   a_salu_pred_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|salu_pred) |-> tag_r[POS_VLIW].run)
   else $error("pzl_stage %0d: salu predicate for a slot that does not run", STAGE_ID);
+  // the output register holds what the laid-over values give; checked from the third clock
+  // after reset, because the select registers reset while data registers keep loading
+  function automatic logic [31:0] cont_value(phv_data_t data, cont_idx_t cont);
+    if (32'(cont) < H_BASE) return 32'(data.b[32'(cont)-B_BASE]);
+    if (32'(cont) < W_BASE) return 32'(data.h[32'(cont)-H_BASE]);
+    return data.w[32'(cont)-W_BASE];
+  endfunction
+
+  function automatic logic [31:0] cont_width_mask(cont_idx_t cont);
+    if (32'(cont) < H_BASE) return 32'hff;
+    if (32'(cont) < W_BASE) return 32'hffff;
+    return '1;
+  endfunction
+
+  logic settled;
+
+  assign settled = 32'(history_r) >= 3;
+
+  a_color_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settled |-> (color_valid == $past(
+      color_due_r[7], 2
+  )))
+  else $error("pzl_stage %0d: color pipe out of line with the meter", STAGE_ID);
+  a_color_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      settled && color_valid |-> (o_next.out.phv.data.b[COLOR_B] == 8'(color)) &&
+      o_next.out.phv.valid[C_COLOR])
+  else $error("pzl_stage %0d: meter color missing from the output", STAGE_ID);
+  a_meter_read_here :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_r[POS_VLIW].meter |-> tag_r[POS_VLIW].here)
+  else $error("pzl_stage %0d: meter access decoded for another stage", STAGE_ID);
+  a_meter_read_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      settled && tag_r[POS_LAST].meter && tag_r[POS_LAST].read |->
+      (o_next.out.phv.data[CTRL_DATA_BITS-1:0] == CTRL_DATA_BITS'(meter_rdata)))
+  else $error("pzl_stage %0d: meter read data missing from the output", STAGE_ID);
+  for (genvar s = 0; s < NUM_SALU; s++) begin : g_salu_out
+    a_salu_out :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) settled && $past(
+        salu_out_valid[s], 2
+    ) && !(s == 0 && $past(
+        salu_out_valid[1] && (salu_out_cont[1] == salu_out_cont[0]), 2
+    )) && !(color_valid && $past(
+        salu_out_cont[s], 2
+    ) == C_COLOR) |-> o_next.out.phv.valid[$past(
+        salu_out_cont[s], 2
+    )] && (cont_value(
+        o_next.out.phv.data, $past(salu_out_cont[s], 2)
+    ) == ($past(
+        salu_out_value[s], 2
+    ) & cont_width_mask(
+        $past(salu_out_cont[s], 2)
+    ))))
+    else $error("pzl_stage %0d: salu %0d output missing from the output", STAGE_ID, s);
+  end
   a_color_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) color_valid |-> tag_r[POS_LAST].run)
   else $error("pzl_stage %0d: meter color for a slot that does not run", STAGE_ID);

@@ -64,6 +64,17 @@ package pzl_stage_pkg;
     logic [RES_IDX_W-1:0]   res_idx;
   } result_t;
 
+  // result group of a vliw slot, one-hot, decoded a clock ahead of the result
+  typedef struct packed {
+    logic sum;
+    logic sadd;
+    logic min;
+    logic max;
+    logic other;
+    logic base;
+    logic over;
+  } vliw_group_t;
+
   function automatic stage_cfg_t bank_cfg(input logic bank, input stage_cfg_t c0,
                                           input stage_cfg_t c1);
     return bank ? c1 : c0;

@@ -1,6 +1,7 @@
 module pzl_vliw
   import pzl_phv_pkg::*;
   import pzl_cfg_pkg::*;
+  import pzl_stage_pkg::*;
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -9,9 +10,13 @@ module pzl_vliw
     input  vliw_slot_t [NUM_CONT-1:0] i_instr,
     input  logic       [    AD_W-1:0] i_ad,
     input  logic       [NUM_PRED-1:0] i_pred,
-    output phv_t                      o_phv,
-    output logic       [NUM_CONT-1:0] o_write_data,
-    output logic       [NUM_CONT-1:0] o_write_valid
+    input  logic                      i_take_prev,
+    input  logic       [NUM_CONT-1:0] i_over,
+    input  logic       [NUM_CONT-1:0] i_over_valid,
+    // a clock after the operands
+    input  phv_t                      i_prev_phv,
+    input  phv_data_t                 i_over_data,
+    output phv_t                      o_phv
 );
 
   localparam int unsigned B_WIDTH = 8;
@@ -31,19 +36,23 @@ module pzl_vliw
         .WIDTH  (B_WIDTH),
         .NUM_SRC(NUM_B)
     ) u_slot (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_run        (i_run),
-        .i_src        (i_phv.data.b),
-        .i_own        (i_phv.data.b[slot]),
-        .i_own_valid  (i_phv.valid[B_BASE+slot]),
-        .i_instr      (i_instr[B_BASE+slot]),
-        .i_ad         (i_ad),
-        .i_pred       (i_pred),
-        .o_data       (b_data[slot]),
-        .o_valid      (b_valid[slot]),
-        .o_write_data (o_write_data[B_BASE+slot]),
-        .o_write_valid(o_write_valid[B_BASE+slot])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_run       (i_run),
+        .i_src       (i_phv.data.b),
+        .i_own       (i_phv.data.b[slot]),
+        .i_own_valid (i_phv.valid[B_BASE+slot]),
+        .i_instr     (i_instr[B_BASE+slot]),
+        .i_ad        (i_ad),
+        .i_pred      (i_pred),
+        .i_take_prev (i_take_prev),
+        .i_over      (i_over[B_BASE+slot]),
+        .i_over_valid(i_over_valid[B_BASE+slot]),
+        .i_prev      (i_prev_phv.data.b[slot]),
+        .i_prev_valid(i_prev_phv.valid[B_BASE+slot]),
+        .i_over_data (i_over_data.b[slot]),
+        .o_data      (b_data[slot]),
+        .o_valid     (b_valid[slot])
     );
   end
 
@@ -53,19 +62,23 @@ module pzl_vliw
         .WIDTH  (H_WIDTH),
         .NUM_SRC(NUM_H)
     ) u_slot (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_run        (i_run),
-        .i_src        (i_phv.data.h),
-        .i_own        (i_phv.data.h[slot]),
-        .i_own_valid  (i_phv.valid[H_BASE+slot]),
-        .i_instr      (i_instr[H_BASE+slot]),
-        .i_ad         (i_ad),
-        .i_pred       (i_pred),
-        .o_data       (h_data[slot]),
-        .o_valid      (h_valid[slot]),
-        .o_write_data (o_write_data[H_BASE+slot]),
-        .o_write_valid(o_write_valid[H_BASE+slot])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_run       (i_run),
+        .i_src       (i_phv.data.h),
+        .i_own       (i_phv.data.h[slot]),
+        .i_own_valid (i_phv.valid[H_BASE+slot]),
+        .i_instr     (i_instr[H_BASE+slot]),
+        .i_ad        (i_ad),
+        .i_pred      (i_pred),
+        .i_take_prev (i_take_prev),
+        .i_over      (i_over[H_BASE+slot]),
+        .i_over_valid(i_over_valid[H_BASE+slot]),
+        .i_prev      (i_prev_phv.data.h[slot]),
+        .i_prev_valid(i_prev_phv.valid[H_BASE+slot]),
+        .i_over_data (i_over_data.h[slot]),
+        .o_data      (h_data[slot]),
+        .o_valid     (h_valid[slot])
     );
   end
 
@@ -75,19 +88,23 @@ module pzl_vliw
         .WIDTH  (W_WIDTH),
         .NUM_SRC(NUM_W)
     ) u_slot (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_run        (i_run),
-        .i_src        (i_phv.data.w),
-        .i_own        (i_phv.data.w[slot]),
-        .i_own_valid  (i_phv.valid[W_BASE+slot]),
-        .i_instr      (i_instr[W_BASE+slot]),
-        .i_ad         (i_ad),
-        .i_pred       (i_pred),
-        .o_data       (w_data[slot]),
-        .o_valid      (w_valid[slot]),
-        .o_write_data (o_write_data[W_BASE+slot]),
-        .o_write_valid(o_write_valid[W_BASE+slot])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_run       (i_run),
+        .i_src       (i_phv.data.w),
+        .i_own       (i_phv.data.w[slot]),
+        .i_own_valid (i_phv.valid[W_BASE+slot]),
+        .i_instr     (i_instr[W_BASE+slot]),
+        .i_ad        (i_ad),
+        .i_pred      (i_pred),
+        .i_take_prev (i_take_prev),
+        .i_over      (i_over[W_BASE+slot]),
+        .i_over_valid(i_over_valid[W_BASE+slot]),
+        .i_prev      (i_prev_phv.data.w[slot]),
+        .i_prev_valid(i_prev_phv.valid[W_BASE+slot]),
+        .i_over_data (i_over_data.w[slot]),
+        .o_data      (w_data[slot]),
+        .o_valid     (w_valid[slot])
     );
   end
 
@@ -112,17 +129,14 @@ module pzl_vliw
   a_idle_pass_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) history_r == 2'd2 && !$past(
       i_run, 2
-  ) |-> o_phv === $past(
+  ) && !$past(
+      i_take_prev, 2
+  ) && ($past(
+      i_over, 2
+  ) == '0) |-> o_phv === $past(
       i_phv, 2
   ));
 
-  a_idle_no_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) history_r == 2'd2 && !$past(
-      i_run, 2
-  ) |-> o_write_valid == '0);
-
-  a_data_write_marks_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_write_data & ~o_write_valid) == '0);
 `endif
 
 endmodule

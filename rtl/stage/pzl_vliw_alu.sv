@@ -1,31 +1,31 @@
 module pzl_vliw_alu
   import pzl_cfg_pkg::*;
+  import pzl_stage_pkg::*;
 #(
     parameter int unsigned WIDTH = 8
 ) (
-    input  vliw_op_e                     i_op,
-    input  logic     [        WIDTH-1:0] i_a,
-    input  logic     [        WIDTH-1:0] i_b,
-    input  logic                         i_carry_in,
-    input  logic     [$clog2(WIDTH)-1:0] i_rot,
-    input  logic     [        WIDTH-1:0] i_own,
-    input  logic                         i_own_valid,
-    output logic     [        WIDTH-1:0] o_data,
-    output logic                         o_valid
+    input  vliw_op_e                        i_op,
+    // the slot itself takes the laid-over value
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vliw_group_t                     i_group,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [        WIDTH-1:0] i_a,
+    input  logic        [        WIDTH-1:0] i_b,
+    input  logic                            i_carry_in,
+    input  logic        [$clog2(WIDTH)-1:0] i_rot,
+    input  logic        [        WIDTH-1:0] i_own,
+    input  logic        [        WIDTH-1:0] i_base,
+    output logic        [        WIDTH-1:0] o_data
 );
 
   localparam int unsigned SHIFT_W = $clog2(WIDTH);
 
   // shared adder; b arrives inverted for sub, min and max
-  logic [WIDTH-1:0] b_plain;
-  logic [  WIDTH:0] sum;
-  logic             carry;
-  logic             a_below_b;
+  logic [WIDTH:0] sum;
+  logic           carry;
 
-  assign b_plain   = i_carry_in ? ~i_b : i_b;
-  assign sum       = {1'b0, i_a} + {1'b0, i_b} + {{WIDTH{1'b0}}, i_carry_in};
-  assign carry     = sum[WIDTH];
-  assign a_below_b = ~carry;
+  assign sum   = {1'b0, i_a} + {1'b0, i_b} + {{WIDTH{1'b0}}, i_carry_in};
+  assign carry = sum[WIDTH];
 
   // shifts and rotate
   logic             shift_over;
@@ -42,28 +42,36 @@ module pzl_vliw_alu
   // the operand stage leaves the deposit mask in b
   assign deposit       = (rotated & i_b) | (i_own & ~i_b);
 
-  // result select
+  // results that do not wait for the carry
+  logic [WIDTH-1:0] other;
+
   always_comb begin
-    o_data  = i_own;
-    o_valid = 1'b1;
+    other = '0;
     case (i_op)
-      VOP_NOP:     o_valid = i_own_valid;
-      VOP_SET:     o_data = i_b;
-      VOP_COPY:    o_data = i_a;
-      VOP_ADD:     o_data = sum[WIDTH-1:0];
-      VOP_SUB:     o_data = sum[WIDTH-1:0];
-      VOP_SADD:    o_data = carry ? '1 : sum[WIDTH-1:0];
-      VOP_MIN:     o_data = a_below_b ? i_a : b_plain;
-      VOP_MAX:     o_data = a_below_b ? b_plain : i_a;
-      VOP_AND:     o_data = i_a & i_b;
-      VOP_OR:      o_data = i_a | i_b;
-      VOP_XOR:     o_data = i_a ^ i_b;
-      VOP_NOT:     o_data = ~i_a;
-      VOP_SHL:     o_data = shifted_left;
-      VOP_SHR:     o_data = shifted_right;
-      VOP_DEPOSIT: o_data = deposit;
-      VOP_INVALID: o_valid = 1'b0;
+      VOP_SET:     other = i_b;
+      VOP_COPY:    other = i_a;
+      VOP_AND:     other = i_a & i_b;
+      VOP_OR:      other = i_a | i_b;
+      VOP_XOR:     other = i_a ^ i_b;
+      VOP_NOT:     other = ~i_a;
+      VOP_SHL:     other = shifted_left;
+      VOP_SHR:     other = shifted_right;
+      VOP_DEPOSIT: other = deposit;
+      default:     ;
     endcase
   end
+
+  // The group selects are one-hot registers, so the sum and the carry pass a single and-or
+  // level. Min and max pick a or the plain b by the carry of a - b.
+  logic pick_a;
+  logic pick_b;
+
+  assign pick_a = (i_group.min & ~carry) | (i_group.max & carry);
+  assign pick_b = (i_group.min & carry) | (i_group.max & ~carry);
+
+  assign o_data = ({WIDTH{i_group.sum}} & sum[WIDTH-1:0]) |
+      ({WIDTH{i_group.sadd}} & (sum[WIDTH-1:0] | {WIDTH{carry}})) |
+      ({WIDTH{pick_a}} & i_a) | ({WIDTH{pick_b}} & ~i_b) |
+      ({WIDTH{i_group.other}} & other) | ({WIDTH{i_group.base}} & i_base);
 
 endmodule

@@ -1,5 +1,6 @@
 module pzl_vliw_slot
   import pzl_cfg_pkg::*;
+  import pzl_stage_pkg::*;
 #(
     parameter int unsigned WIDTH   = 8,
     parameter int unsigned NUM_SRC = 64
@@ -13,10 +14,14 @@ module pzl_vliw_slot
     input  vliw_slot_t                           i_instr,
     input  logic       [    AD_W-1:0]            i_ad,
     input  logic       [NUM_PRED-1:0]            i_pred,
+    input  logic                                 i_take_prev,
+    input  logic                                 i_over,
+    input  logic                                 i_over_valid,
+    input  logic       [   WIDTH-1:0]            i_prev,
+    input  logic                                 i_prev_valid,
+    input  logic       [   WIDTH-1:0]            i_over_data,
     output logic       [   WIDTH-1:0]            o_data,
-    output logic                                 o_valid,
-    output logic                                 o_write_data,
-    output logic                                 o_write_valid
+    output logic                                 o_valid
 );
 
   localparam int unsigned SHIFT_W = $clog2(WIDTH);
@@ -91,20 +96,55 @@ module pzl_vliw_slot
     end
   end
 
-  // operand registers
-  vliw_op_e               op_r;
-  logic     [  WIDTH-1:0] a_r;
-  logic     [  WIDTH-1:0] b_r;
-  logic                   subtract_r;
-  logic     [SHIFT_W-1:0] rot_r;
-  logic     [  WIDTH-1:0] own_r;
-  logic                   own_valid_r;
+  // result group; a value laid over the container takes the place of every op
+  vliw_group_t group_nxt;
+  logic        writes_nxt;
+  logic        valid_one_nxt;
+  logic        valid_keep_nxt;
+
+  assign writes_nxt = !(op_nxt inside {VOP_NOP, VOP_INVALID});
+
+  always_comb begin
+    group_nxt = '0;
+    group_nxt.over = i_over;
+    group_nxt.sum = !i_over && (op_nxt inside {VOP_ADD, VOP_SUB});
+    group_nxt.sadd = !i_over && (op_nxt == VOP_SADD);
+    group_nxt.min = !i_over && (op_nxt == VOP_MIN);
+    group_nxt.max = !i_over && (op_nxt == VOP_MAX);
+    group_nxt.other = !i_over && writes_nxt && !(op_nxt inside {VOP_ADD, VOP_SUB, VOP_SADD,
+        VOP_MIN, VOP_MAX});
+    group_nxt.base = !i_over && !writes_nxt;
+  end
+
+  assign valid_one_nxt  = i_over_valid || writes_nxt;
+  assign valid_keep_nxt = !i_over_valid && (op_nxt == VOP_NOP);
+
+  // operand and control registers
+  vliw_op_e                  op_r;
+  vliw_group_t               group_r;
+  logic                      take_prev_r;
+  logic                      valid_one_r;
+  logic                      valid_keep_r;
+  logic        [  WIDTH-1:0] a_r;
+  logic        [  WIDTH-1:0] b_r;
+  logic                      subtract_r;
+  logic        [SHIFT_W-1:0] rot_r;
+  logic        [  WIDTH-1:0] own_r;
+  logic                      own_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      op_r <= VOP_NOP;
+      op_r         <= VOP_NOP;
+      group_r      <= '{base: 1'b1, default: 1'b0};
+      take_prev_r  <= 1'b0;
+      valid_one_r  <= 1'b0;
+      valid_keep_r <= 1'b1;
     end else begin
-      op_r <= op_nxt;
+      op_r         <= op_nxt;
+      group_r      <= group_nxt;
+      take_prev_r  <= i_take_prev;
+      valid_one_r  <= valid_one_nxt;
+      valid_keep_r <= valid_keep_nxt;
     end
   end
 
@@ -117,7 +157,15 @@ module pzl_vliw_slot
     own_valid_r <= i_own_valid;
   end
 
-  // operation and result register
+  // base: the container as it came, or the previous stage's output under none
+  logic [WIDTH-1:0] base;
+  logic             base_valid;
+
+  assign base       = take_prev_r ? i_prev : own_r;
+  assign base_valid = take_prev_r ? i_prev_valid : own_valid_r;
+
+  // operation and result register, which is the stage's output container
+  logic [WIDTH-1:0] alu_data;
   logic [WIDTH-1:0] data_nxt;
   logic             valid_nxt;
   logic [WIDTH-1:0] data_r;
@@ -126,61 +174,65 @@ module pzl_vliw_slot
   pzl_vliw_alu #(
       .WIDTH(WIDTH)
   ) u_alu (
-      .i_op       (op_r),
-      .i_a        (a_r),
-      .i_b        (b_r),
-      .i_carry_in (subtract_r),
-      .i_rot      (rot_r),
-      .i_own      (own_r),
-      .i_own_valid(own_valid_r),
-      .o_data     (data_nxt),
-      .o_valid    (valid_nxt)
+      .i_op      (op_r),
+      .i_group   (group_r),
+      .i_a       (a_r),
+      .i_b       (b_r),
+      .i_carry_in(subtract_r),
+      .i_rot     (rot_r),
+      .i_own     (own_r),
+      .i_base    (base),
+      .o_data    (alu_data)
   );
+
+  // the laid-over data is zero unless this container takes it
+  assign data_nxt  = alu_data | i_over_data;
+  assign valid_nxt = valid_one_r | (valid_keep_r & base_valid);
 
   always_ff @(posedge i_clk) begin
     data_r  <= data_nxt;
     valid_r <= valid_nxt;
   end
 
-  // which parts of the container the slot replaced
-  logic write_data_r;
-  logic write_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_data_r  <= 1'b0;
-      write_valid_r <= 1'b0;
-    end else begin
-      write_data_r  <= !(op_r inside {VOP_NOP, VOP_INVALID});
-      write_valid_r <= op_r != VOP_NOP;
-    end
-  end
-
-  assign o_data        = data_r;
-  assign o_valid       = valid_r;
-  assign o_write_data  = write_data_r;
-  assign o_write_valid = write_valid_r;
+  assign o_data  = data_r;
+  assign o_valid = valid_r;
 
 `ifndef SYNTHESIS
   a_idle_no_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> op_r == VOP_NOP);
 
+  a_group_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(group_r))
+  else $error("pzl_vliw_slot: result group not one-hot");
+
+  a_over_data_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !group_r.over |-> (i_over_data == '0))
+  else $error("pzl_vliw_slot: laid-over data on a container that does not take it");
+
   // case equality, because the data registers are not reset and may hold x
   a_nop_keeps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r == VOP_NOP |=> o_data === $past(
-      own_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (op_r == VOP_NOP) && !group_r.over |=> o_data === $past(
+      base
   ) && o_valid === $past(
-      own_valid_r
+      base_valid
   ));
 
   a_invalid_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r == VOP_INVALID |=> o_data === $past(
-      own_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (op_r == VOP_INVALID) && !group_r.over |=> o_data === $past(
+      base
   ) && !o_valid);
 
   a_write_sets_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(op_r inside {VOP_NOP, VOP_INVALID}) |=> o_valid);
+
+  a_over_takes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_r.over |=> o_data === $past(
+      i_over_data
+  ))
+  else $error("pzl_vliw_slot: laid-over value lost");
 `endif
 
 endmodule

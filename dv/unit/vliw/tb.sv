@@ -14,17 +14,27 @@ module tb;
   vliw_slot_t [NUM_CONT-1:0] instr;
   logic       [    AD_W-1:0] ad;
   logic       [NUM_PRED-1:0] pred;
+  logic                      take_prev;
+  logic       [NUM_CONT-1:0] over;
+  logic       [NUM_CONT-1:0] over_valid;
+  phv_t                      prev_phv;
+  phv_data_t                 over_data;
   phv_t                      phv_out;
 
   pzl_vliw u_dut (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_run  (run),
-      .i_phv  (phv_in),
-      .i_instr(instr),
-      .i_ad   (ad),
-      .i_pred (pred),
-      .o_phv  (phv_out)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_run       (run),
+      .i_phv       (phv_in),
+      .i_instr     (instr),
+      .i_ad        (ad),
+      .i_pred      (pred),
+      .i_take_prev (take_prev),
+      .i_over      (over),
+      .i_over_valid(over_valid),
+      .i_prev_phv  (prev_phv),
+      .i_over_data (over_data),
+      .o_phv       (phv_out)
   );
 
   initial clk = 1'b0;
@@ -158,6 +168,11 @@ module tb;
       plan({"max_gt_", groups[g]});
       plan({"imm_neg_", groups[g]});
       if (groups[g] != "B") plan({"field_wrap_", groups[g]});
+      plan({"prev_written_", groups[g]});
+      plan({"prev_kept_", groups[g]});
+      plan({"over_valid_", groups[g]});
+      plan({"over_data_", groups[g]});
+      plan({"over_write_", groups[g]});
       plan({"nop_v0_", groups[g]});
       plan({"nop_v1_", groups[g]});
       plan({"inv_v0_", groups[g]});
@@ -185,12 +200,15 @@ module tb;
   // reference model of one action phase, with its coverage
   function automatic phv_t model(phv_t phv, vliw_slot_t [NUM_CONT-1:0] slots,
                                  logic [AD_W-1:0] data_word, logic [NUM_PRED-1:0] preds,
-                                 logic execute);
+                                 logic execute, output logic [NUM_CONT-1:0] wrote_data,
+                                 output logic [NUM_CONT-1:0] wrote_valid);
     logic [PHV_BITS-1:0] data_in = phv.data;
     logic [PHV_BITS-1:0] data_out = phv.data;
     logic [NUM_CONT-1:0] valid_out = phv.valid;
     phv_t result;
 
+    wrote_data  = '0;
+    wrote_valid = '0;
     for (int unsigned idx = 0; idx < NUM_CONT; idx++) begin
       // reserved bits are ignored
       /* verilator lint_off UNUSEDSIGNAL */
@@ -258,7 +276,8 @@ module tb;
         end
         VOP_INVALID: begin
           hit({phv.valid[idx] ? "inv_v1_" : "inv_v0_", group});
-          valid_out[idx] = 1'b0;
+          valid_out[idx]   = 1'b0;
+          wrote_valid[idx] = 1'b1;
           continue;
         end
         VOP_SET:  value = b;
@@ -325,12 +344,41 @@ module tb;
 
       if (!phv.valid[idx]) hit({"write_v0_", group});
       put_cont(data_out, idx, value);
-      valid_out[idx] = 1'b1;
+      valid_out[idx]   = 1'b1;
+      wrote_data[idx]  = 1'b1;
+      wrote_valid[idx] = 1'b1;
     end
 
     result.valid = valid_out;
     result.data  = data_out;
     return result;
+  endfunction
+
+  // the previous stage's container stands in for what the slot leaves alone, and a value laid
+  // over replaces the data, marking the container valid where asked
+  function automatic phv_t merge(phv_t result, logic [NUM_CONT-1:0] wrote_data,
+                                 logic [NUM_CONT-1:0] wrote_valid, logic use_prev, phv_t prev,
+                                 logic [NUM_CONT-1:0] laid, logic [NUM_CONT-1:0] laid_valid,
+                                 phv_data_t laid_data);
+    phv_t merged = result;
+    logic [PHV_BITS-1:0] data = result.data;
+    for (int unsigned idx = 0; idx < NUM_CONT; idx++) begin
+      string group = group_name(idx);
+      if (use_prev) begin
+        if (!wrote_data[idx]) put_cont(data, idx, get_cont(prev.data, idx));
+        if (!wrote_valid[idx]) merged.valid[idx] = prev.valid[idx];
+        hit({wrote_data[idx] ? "prev_written_" : "prev_kept_", group});
+      end
+      if (laid[idx]) begin
+        put_cont(data, idx, get_cont(laid_data, idx));
+        if (laid_valid[idx]) merged.valid[idx] = 1'b1;
+        hit({laid_valid[idx] ? "over_valid_" : "over_data_", group});
+        if (wrote_data[idx]) hit({"over_write_", group});
+      end
+      if (laid_valid[idx] && !laid[idx]) $fatal(1, "testbench: valid laid over without data");
+    end
+    merged.data = data;
+    return merged;
   endfunction
 
   // stimulus helpers
@@ -365,6 +413,31 @@ module tb;
     ad           = random_ad();
     pred         = NUM_PRED'(rand64());
     for (int unsigned idx = 0; idx < NUM_CONT; idx++) instr[idx] = random_slot(idx);
+    take_prev  = 1'b0;
+    over       = '0;
+    over_valid = '0;
+  endfunction
+
+  // the base and laid-over values of a stimulus arrive a clock after it
+  phv_t      late_prev;
+  phv_data_t late_over;
+
+  // drive the late values of the stimulus before, then draw those of the current one
+  function automatic void shift_late();
+    logic [PHV_BITS-1:0] data = random_data();
+    prev_phv  = late_prev;
+    over_data = late_over;
+    late_prev = '{valid: random_valid(), data: random_data()};
+    for (int unsigned idx = 0; idx < NUM_CONT; idx++) begin
+      if (!over[idx]) put_cont(data, idx, 64'd0);
+    end
+    late_over = data;
+  endfunction
+
+  function automatic void random_merge();
+    take_prev  = 1'(rand_below(2));
+    over       = random_valid() & random_valid();
+    over_valid = over & random_valid();
   endfunction
 
   // values near a width boundary
@@ -429,9 +502,14 @@ module tb;
   // the inputs set since the last falling edge are sampled at the next rising edge
   task automatic step();
     expect_t entry;
+    logic [NUM_CONT-1:0] wrote_data, wrote_valid;
+    phv_t result;
     if (have_last_run) hit($sformatf("run_%0d%0d", last_run, run));
-    entry.expected = model(phv_in, instr, ad, pred, run);
-    entry.checked  = 1'b1;
+    shift_late();
+    result = model(phv_in, instr, ad, pred, run, wrote_data, wrote_valid);
+    entry.expected =
+        merge(result, wrote_data, wrote_valid, take_prev, late_prev, over, over_valid, late_over);
+    entry.checked = 1'b1;
     pending.push_back(entry);
     applied++;
     last_run      = run;
@@ -444,6 +522,10 @@ module tb;
     expect_t entry;
     entry.checked = 1'b0;
     repeat (LATENCY) begin
+      take_prev  = 1'b0;
+      over       = '0;
+      over_valid = '0;
+      shift_late();
       pending.push_back(entry);
       @(negedge clk);
       check_output();
@@ -629,7 +711,9 @@ module tb;
     rst_n = 1'b0;
     repeat (3) begin
       random_all();
+      take_prev = 1'b1;
       run = 1'b1;
+      shift_late();
       pending.push_back(entry);
       @(negedge clk);
       check_output();
@@ -646,6 +730,24 @@ module tb;
     repeat (cycles) begin
       random_all();
       run = 1'(rand_below(5) != 0);
+      if (rand_below(2) == 0) random_merge();
+      step();
+    end
+  endtask
+
+  task automatic phase_merge(int unsigned cycles);
+    repeat (cycles) begin
+      random_all();
+      random_merge();
+      run = 1'(rand_below(4) != 0);
+      for (int unsigned idx = 0; idx < NUM_CONT; idx++) begin
+        int unsigned choice = rand_below(4);
+        case (choice)
+          0: instr[idx].op = VOP_NOP;
+          1: instr[idx].op = VOP_INVALID;
+          default: ;
+        endcase
+      end
       step();
     end
   endtask
@@ -661,6 +763,8 @@ module tb;
     compared = 0;
     mismatches = 0;
     have_last_run = 1'b0;
+    late_prev = '0;
+    late_over = '0;
 
     rst_n = 1'b0;
     random_all();
@@ -675,6 +779,7 @@ module tb;
     phase_arith(60);
     phase_valid(40);
     phase_run_toggle(64);
+    phase_merge(80);
     phase_reset();
     phase_random(random_cycles);
     drain();
