@@ -49,3 +49,6 @@ PNR_RUN = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/$(PNR_TOP)/out/$(PNR_TOP).v NUM_CORES=$(NPROC)
 
 TOOL_VERSIONS = $(SIM_TOOL) --version; $(SYNTH_TOOL) --version; $(PNR_TOOL) -version; $(EQUIV_TOOL) --version
+
+# two stage netlists joined at the stage bus and timed as one design: driver, receiver, folder
+BOUNDARY_RUN = $(SYNTH_TOOL) $(TOOLS_DIR)boundary_timing.tcl $(1) $(2) $(SDC) $(3) $(SYNTH_LIBS)
