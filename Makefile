@@ -31,7 +31,7 @@ MACRO_BUILD = +define+PZL_RAM_MACROS -f rtl/mem/macro_models.f
 
 LINT_JOBS := lint-verilator-sim lint-verilator-macro lint-slang-sim lint-slang-macro
 
-.PHONY: help lint $(LINT_JOBS) elab test run-one synth pnr mutants coverage formal clean
+.PHONY: help lint $(LINT_JOBS) elab test run-one synth boundary-timing pnr mutants coverage formal clean
 
 help:
 	@echo "make lint       lint both builds (simulation and macro) of $(TOP_F)"
@@ -41,6 +41,7 @@ help:
 	@echo "make coverage   every test in Verilator with line, branch and toggle coverage"
 	@echo "make vl-test    every test in Verilator without coverage"
 	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest, with equivalence checks"
+	@echo "make boundary-timing   two stage netlists timed across the stage bus (after synth)"
 	@echo "make pnr        layout of $(PNR_TOP) in the stock OpenROAD flow (after synth)"
 	@echo "make formal     SymbiYosys jobs in formal/"
 	@echo "make mutants    mutation run over the mutant table in dv/mutants"
@@ -124,6 +125,31 @@ $(STAGE_VARIANT)/equiv.done: $(STAGE_VARIANT)/out/pzl_stage.v
 	$(call EQUIV_JOB,pzl_stage,pzl_stage,,$(STAGE_VARIANT))
 	$(call EQUIV_RUN,pzl_stage,pzl_stage,,$(STAGE_VARIANT))
 	touch $@
+
+# The stage-to-stage path crosses two netlists, so stage 0 driving stage 1 and stage 1
+# driving another stage 1 are each linked into one design and timed as a whole.
+BOUNDARY := $(BUILD)/synth/boundary
+BOUNDARY_PAIRS ?= s0_s1 s1_s1
+STAGE0_NETLIST := $(BUILD)/synth/pzl_stage/out/pzl_stage.v
+STAGE1_NETLIST := $(STAGE_VARIANT)/out/pzl_stage.v
+
+boundary-timing: $(foreach pair,$(BOUNDARY_PAIRS),$(BOUNDARY)/$(pair)/boundary_timing.txt)
+	@for pair in $(BOUNDARY_PAIRS); do \
+	  grep -m1 '^Endpoint' $(BOUNDARY)/$$pair/boundary_timing.txt | sed "s/^/$$pair: worst across the boundary: /" || \
+	  { echo "boundary-timing: no timed path across the boundary in $$pair"; exit 1; }; done
+
+# driver netlist, receiver netlist, pair folder
+define boundary_rule
+$(3)/boundary_timing.txt: $(1) $(2)
+	@mkdir -p $$(@D)
+	sed -E '0,/^module pzl_stage\b/s//module pzl_stage_driver/' $(1) > $(3)/driver.v
+	sed -E '0,/^module pzl_stage\b/s//module pzl_stage_receiver/' $(2) > $(3)/receiver.v
+	$$(call BOUNDARY_RUN,$(3)/driver.v,$(3)/receiver.v,$(3)) 2>&1 | tee $(3)/boundary.log
+	@grep -q '^Endpoint' $$@ || { echo "boundary-timing: $$@ holds no timed path"; exit 1; }
+endef
+
+$(eval $(call boundary_rule,$(STAGE0_NETLIST),$(STAGE1_NETLIST),$(BOUNDARY)/s0_s1))
+$(eval $(call boundary_rule,$(STAGE1_NETLIST),$(STAGE1_NETLIST),$(BOUNDARY)/s1_s1))
 
 .PHONY: synth-inputs
 synth-inputs:
