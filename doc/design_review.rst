@@ -5,7 +5,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added the cases
-marked R2, and a fault found during design is marked D. The table keeps each
+marked R2, and a fault found during design is marked D. The registered stage
+boundary was reviewed the same way, and its cases are marked B. The table keeps each
 failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
@@ -217,3 +218,68 @@ failing case, its severity, the fix, and the test or run that covers it.
      - false alarm
      - The check skips the clock after reset.
      - ``top_reset_traffic`` (one-clock resets on odd seeds).
+   * - B-0
+     - Found in synthesis. A stage's output PHV left through an unregistered
+       merge (VLIW result, previous stage under none, SALU outputs, meter
+       color and read data), and the next stage decodes its entry slot
+       without a register. Each stage met its own 20 % port budget, so the
+       path from one stage's registers into the next stage's key crossbars
+       could take up to 1.6 periods.
+     - timing
+     - The merge is folded into the VLIW result register, so every field of
+       the stage bus leaves a flop. The choice among the VLIW result, the
+       container as it came, the previous stage's output and the laid-over
+       values is registered a clock earlier. The stage ports have budgets
+       that add up to one period with a wire allowance.
+     - ``vliw`` unit bench (base, previous-stage and laid-over values);
+       ``top_dependencies``, ``top_latency``, ``top_reads``. The timing of the
+       joined netlists (``make boundary-timing``) has not been run yet.
+   * - B-1
+     - A meter read returning through later stages is overwritten by the
+       meter of every later stage, if the read flag is not limited to the
+       addressed stage.
+     - none
+     - No fault: the meter flag of the entry decode is set only for a control
+       slot addressed to this stage. An assertion checks it.
+     - ``top_reads``; assertion in the stage.
+   * - B-2
+     - The meter color at position 8 now ends in the stage's output register
+       through the laid-over select, a path from the meter's token registers
+       that the meter alone did not time.
+     - timing
+     - The select of the color byte is registered, and the color joins the
+       last or-level of the slot. The meter gives its position-8 color and
+       read data as two further outputs.
+     - ``top_counters_meters``. The stage synthesis, which times this path,
+       has not been run on this design yet.
+   * - B-3
+     - After a one-clock reset with SALU outputs in flight, the data
+       registers load while the select registers reset, so a check of the
+       output against the laid-over values fails on a correct design.
+     - false alarm
+     - The output checks start in the third clock after reset.
+     - ``top_reset_traffic``.
+   * - B-4
+     - A write of none to the dependency setting of stage 0 would make
+       stage 0 take the parser-side bus as the base of its output.
+     - none
+     - No fault: the output base uses the same effective setting as the
+       entry select, in which stage 0 and setting 3 count as match.
+     - Not covered by a test of its own.
+   * - B-5
+     - Found in synthesis. The VLIW adder, its carry and the min and max
+       selects passed a 16-way result select before the result register,
+       within 20 ps of the clock.
+     - timing
+     - The op is decoded a clock early into one-hot result groups, so the
+       sum and the carry pass a single and-or level.
+     - ``vliw`` and ``vliw_s2`` unit benches; the stage synthesis has not been
+       run on this design yet.
+   * - B-6
+     - Found in synthesis. One write-data register drove the pins of the
+       action-data RAM and of all 14 instruction RAMs (about 30 macro pins).
+     - timing
+     - Each RAM has a write-data register of its own, loaded only for its own
+       control write, so synthesis keeps the copies apart.
+     - ``top_reads``; the stage synthesis has not been run on this design
+       yet.

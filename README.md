@@ -69,6 +69,8 @@ core, and ends with a line `N passed, M failed`. Tests listed in
 `make mutants` runs the mutant table. `make synth` synthesizes the parser
 engine and entry store, the rest of the top, and the stage as stage 0 and as
 stage 1, at the ASAP7 slow corner, and proves each netlist equal to its RTL.
+`make boundary-timing` joins the netlists of stage 0 and stage 1, and of two
+copies of stage 1, at the stage bus and times each pair as one design.
 `make vl-test` runs the tests in Verilator from one build per file list, and
 `make coverage` does the same with line, branch and toggle coverage of
 `rtl/`. `make help` lists all targets. The commands of the simulator, synthesis, router and equivalence
@@ -84,14 +86,15 @@ checker are in `tools/` (see `tools/README.rst`).
 | Latency over the programs of `top_dependencies` | constant per program, 160 or less | 48 (shallow, stages 1 to 11 none) to 156 (deep, all match), each equal to the formula for every packet | `make test` (`top_dependencies`) |
 | Ternary commits under full traffic, 12 stages | one per 64 clocks, no torn lookup | 368 commits (chained and unchained) at 13.1 clocks each on average and at most 49, 0 torn lookups in 5,213 packets | `make test` (`top_ternary_commit`) |
 | Parse entry commits and emit writes under back-to-back traffic | every packet uses whole entries | 2,259 commits and 750 emit writes over two seeds, 157,531 packets, each equal to the model under whole old or whole new entries | `make test` (`top_parser_rewrite`, `top_parser_rewrite_s2`) |
-| Stage 0 at 2.778 ns, slow corner | met | met with 52 ps by the layout estimate; 1,480,760 cells, 151,945 registers; netlist proved equal to the RTL | `make synth` (stage step) |
-| Stages 1 to 11 (stage built with `STAGE_ID` 1) | met | met with 8 ps; 1,173,811 cells, 156,979 registers; netlist proved equal to the RTL | `make synth` (stage-1 step) |
+| Stage 0 at 2.778 ns, slow corner | met | met with 52 ps by the layout estimate; 1,480,760 cells, 151,945 registers; netlist proved equal to the RTL. Measured before the registered stage output and the stage-port budgets, and not run since | `make synth` (stage step) |
+| Stages 1 to 11 (stage built with `STAGE_ID` 1) | met | met with 8 ps; 1,173,811 cells, 156,979 registers; netlist proved equal to the RTL. Measured before the registered stage output and the stage-port budgets, and not run since | `make synth` (stage-1 step) |
+| Stage-to-stage path, two stage netlists joined at the bus | within one period with 200 ps of wire allowance | not measured: the stage netlists of the current RTL have not been built | `make boundary-timing` |
 | Parser engine | met | met with 8 ps; 279,495 cells; proved equal | `make synth` |
 | Parser entry store | met | met with 18 ps; 379,457 cells; proved equal | `make synth` |
 | Rest of the top (stages and parser units as black boxes) | met | met with 9 ps; 1,066,520 cells, 153,728 registers; proved equal | `make synth` (top step) |
 | Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
 | Verilation of the top-level testbench | | 353 s with optimization, one build for every top-level test | `make vl-test` |
-| Mutants | every row killed, at most 2 waived | 68 rows: 63 killed, 5 waived as equivalent (three of them proved) | `make mutants` |
+| Mutants | every row killed, at most 2 waived | 65 rows; the last run, on the 68 rows before M26, M51 and M52 left, killed 63 and waived 5 as equivalent (three of them proved); not run since | `make mutants` |
 
 The synthesis margins are the synthesis tool's own estimate of the layout.
 `make synth` runs its units one at a time, because the stage and the top each
@@ -108,18 +111,24 @@ routed, and no timing after layout exists.
 
 ## Known issues
 
-- More mutants are waived than the limit of two: M11, M30, M46, M52 and M54
-  are loop bounds moved one past the end of an array, which no test can see.
-  M46, M52 and M54 are proved equivalent to the design by
+- More mutants are waived than the limit of two: M11, M30, M46 and M54 are
+  loop bounds moved one past the end of an array, which no test can see.
+  M46 and M54 are proved equivalent to the design by
   `dv/mutants/prove_equivalent.py` (Yosys equivalence with induction, every
   output and register, all twelve stage indices for M54); M11 and M30 are
   waived on the argument in `dv/mutants/waived.tsv` only.
+- Rows M26, M51 and M52 left the mutant table because their lines are gone
+  (the shared action-data write register and the stage's output merge module).
+  The new output select of the VLIW slots has no mutant row yet, and M25 has
+  not been run again since its line now drives only the hold of the deferred
+  clears.
 - The whole design is timed unit by unit, not at once: each unit is timed
   against the port budgets of `syn/pzl.sdc`, and the top sees the stages and
-  parser units as black boxes. A stage's output leaves through unregistered
-  merge logic and the next stage's entry decode is unregistered too, so the
-  stage-to-stage path is checked only as the sum of two budgets. Several
-  margins are 6 to 18 ps.
+  parser units as black boxes. Every field of the stage bus leaves a flop,
+  and the stage ports have budgets that add up to one period with a 200 ps
+  wire allowance; `make boundary-timing` times two stage netlists joined at
+  the bus. The ports of the other units keep 20 % of the period on each
+  side, which is sound only where one side is a register.
 - The synthesis rule's netlist does not depend on the RTL files, so after an
   RTL change `make synth` needs a new `BUILD` folder (or the old one removed).
 - The SALU's one-clock loop holds, besides one add or compare and the select,
@@ -145,10 +154,10 @@ routed, and no timing after layout exists.
 - In `make synth` the parser engine is synthesized and proved at its default
   parameter; engine 0, which applies no extractions, is proved only as part of
   the top at its pins.
-- Timing margins before layout are thin in the VLIW adder paths, the SALU
-  loop, the ternary compare clock, the meter products and the parser engine,
-  and the action-data RAM write data drives 30 macro pins from one cell until
-  the router buffers it.
+- Timing margins before layout are thin in the SALU loop, the ternary compare
+  clock, the meter products and the parser engine. The meter color now also
+  ends in the stage's output register, one or-level after the meter's own
+  color logic.
 - The parser is large (about 2.5 million cells), and a stage is about 1.5
   million cells, a third of them in the ternary block and the VLIW operand
   selects.
