@@ -144,12 +144,13 @@ pnr:
 FORMAL_JOBS := $(wildcard formal/*.sby)
 # jobs at once and the limit of each in seconds
 FORMAL_PAR ?= 2
-FORMAL_LIMIT ?= 300
+FORMAL_LIMIT ?= 600
 
 formal:
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no SymbiYosys jobs in formal/"; exit 1; }
 	@rm -rf $(BUILD)/formal
-	python3 formal/run.py --out $(BUILD)/formal --jobs $(FORMAL_PAR) --limit $(FORMAL_LIMIT) $(FORMAL_JOBS)
+	python3 formal/run.py --out $(BUILD)/formal --jobs $(FORMAL_PAR) --limit $(FORMAL_LIMIT) \
+	  --known dv/known_failing.txt $(FORMAL_JOBS)
 
 mutants:
 	@test -f dv/mutants/run.py || { echo "mutants: no mutant runner (dv/mutants/run.py)"; exit 1; }

@@ -40,7 +40,8 @@ failing case, its severity, the fix, and the test or run that covers it.
      - The re-entry is announced four clocks ahead and the ingress leaves that
        slot idle.
      - ``parser`` unit test (every spacing); ``ingress`` unit test (claim
-       lead); ``top_deep_parse`` test.
+       lead); ``top_deep_parse`` test; ``make formal`` (``pzl_ingress``,
+       ``a_ingress_claim_first``, proved by induction).
    * - 4
      - A parse transition needs three to four clocks at the plan's figures,
        giving a worst program of 168 to 184 clocks.
@@ -112,7 +113,9 @@ failing case, its severity, the fix, and the test or run that covers it.
        inside its stage and forwarding covers its whole read-to-write
        distance.
      - ``meter`` and ``salu`` unit benches at every forwarding distance;
-       ``top_counters_meters``; ``top_salu_distances``.
+       ``top_counters_meters``; ``top_salu_distances``; ``make formal``
+       (``pzl_salu`` and ``pzl_counter``, slot order at every distance,
+       bounded at depth 8).
    * - R2-2
      - After a reset of the block alone the TM pairs new headers with the
        payloads of lost ones, and can hold more credits than places.
@@ -161,7 +164,8 @@ failing case, its severity, the fix, and the test or run that covers it.
      - The ingress leaves the clock behind a read-and-clear idle, and the
        stage forwards zero for the pending row until the write is done.
      - ``ingress`` unit test (idle clock); ``exact`` unit test (deferred
-       clears beside other traffic); ``top_reads``.
+       clears beside other traffic); ``top_reads``; ``make formal``
+       (``pzl_ingress``, ``a_ingress_clear_gap``, proved by induction).
    * - D-2
      - Found during design. A meter color merged two clocks after the stage's
        output reaches stage *k*\ +1 after its action PHV is taken under the
@@ -209,7 +213,9 @@ failing case, its severity, the fix, and the test or run that covers it.
        stay back to back.
      - ``ingress`` unit bench (one header clock per command under full
        header pressure); ``top_ternary_commit`` (header stalls during the
-       commits halved, 736 to 368).
+       commits halved, 736 to 368); ``make formal`` (``pzl_ingress``,
+       ``a_ingress_ctrl_bound``, a waiting command is taken by its second
+       clock unless a re-entry claims it, proved by induction).
    * - D-7
      - Found by a top-level test. A one-clock reset with slots in flight made
        the stage's dependency check fire, because the check compared the

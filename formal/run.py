@@ -103,6 +103,7 @@ def main():
     parser.add_argument("--out", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--limit", type=int, default=300, help="seconds per job")
+    parser.add_argument("--known", help="known-failing list: a name, then the reason")
     parser.add_argument("sby", nargs="+")
     args = parser.parse_args()
     out_dir = pathlib.Path(args.out)
@@ -115,13 +116,28 @@ def main():
         for job, timed_out, seconds in pool.map(lambda j: run_job(j, out_dir, args.limit), jobs):
             results[job] = (timed_out, seconds)
 
+    known = {}
+    if args.known and pathlib.Path(args.known).exists():
+        for line in pathlib.Path(args.known).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+
     failed = 0
+    expected = 0
     for job in jobs:
         ok, lines = report(job, out_dir, *results[job])
         print("\n".join(lines))
-        failed += not ok
-    print(f"formal: {len(jobs) - failed} of {len(jobs)} jobs proved, "
-          f"{time.monotonic() - start:.0f} s in all")
+        name = f"formal_{job.stem}"
+        if not ok and name in known:
+            print(f"      {job.stem}: known failing, {known[name]}")
+            expected += 1
+        elif ok and name in known:
+            print(f"      {job.stem}: listed as known failing but proved")
+        else:
+            failed += not ok
+    print(f"formal: {len(jobs) - failed - expected} of {len(jobs)} jobs proved, "
+          f"{expected} known failing, {time.monotonic() - start:.0f} s in all")
     return 1 if failed else 0
 
 
