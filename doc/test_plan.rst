@@ -194,6 +194,196 @@ Unit benches
    * - ``model``
      - the reference model against hand-computed values
 
+Formal proofs
+=============
+
+``make formal`` runs the SymbiYosys jobs in ``formal/``, two at a time, each
+under a limit of 600 seconds, and prints one line per property. A property
+passes only when its job ends in PASS and the property's own status is PASS.
+A failure, an undecided induction, a missing status or a job over its limit
+fails the target. Each job is a small harness that drives the unit's inputs
+freely, assumes only the rules that its neighbours keep (listed below), and
+asserts reset in the first clock. The properties themselves are the
+concurrent assertions of the checker modules in ``dv/sva/``, each a clocked
+assertion of one expression, so the proof and every simulation read the same
+text. The checkers are bound to their units and listed in the unit benches'
+file lists and in ``dv/tb/top_tb.f``.
+
+A proof by induction holds for every reachable state. A bounded proof of
+depth *N* holds for every input sequence of *N* clocks that starts in reset.
+The proof tool evaluates a concurrent assertion on the values sampled at the
+previous edge, so the assertions are checked on the first *N* - 1 clocks. The
+depths below cover the unit's pipeline and every forwarding distance: in the
+SALU (depth 8) a row's first access in clock 1 is followed by checked
+accesses up to clock 5, so the third access after it reads the array
+after the first one's write; in the counter (depth 9) checked accesses
+reach clock 5, one distance past the three forwarding slots; in the
+ternary block (depth 8) a lookup in clock 3 is checked after two control
+slots, with two more slots behind it while it is in flight. Units
+whose size comes from the configuration package (ternary block, ingress)
+are proved at full size. The others are proved at the sizes given below
+through their parameters.
+
+Where a checker follows one entry (digest FIFO, ternary block), the solver
+chooses the entry, so the proof holds for every entry. In simulation the
+FIFO checker follows the next entry pushed after the followed one leaves, and
+the ternary checker follows one entry drawn at every reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 16 36
+
+   * - Unit and sizes
+     - Assertion
+     - Result
+     - Assumed inputs
+     - Property
+   * - ``pzl_csr_axil``
+     - ``a_axil_quiet_in_reset``
+     - induction
+     - master holds each offer until it is taken
+     - No channel is ready or valid in reset.
+   * -
+     - ``a_axil_one_write``, ``a_axil_one_read``
+     - induction
+     -
+     - A second write or read is never accepted before the first is
+       answered.
+   * -
+     - ``a_axil_write_request``, ``a_axil_write_fields``
+     - induction
+     -
+     - The write request is raised exactly while both halves are held, from
+       the clock the second arrives until the register block answers, with
+       the accepted address, data and strobes.
+   * -
+     - ``a_axil_b_once``, ``a_axil_b_resp``
+     - induction
+     -
+     - Exactly one write response per completed write, in the clock after
+       the register block answers, held with its answer until taken.
+   * -
+     - ``a_axil_read_request``, ``a_axil_r_once``, ``a_axil_r_data``
+     - induction
+     -
+     - The same for reads, with the read data held until taken.
+   * -
+     - ``a_axil_write_state``, ``a_axil_read_state``
+     - induction
+     -
+     - Channel registers agree with the one-deep model (strengthening).
+   * - ``pzl_fifo``, depth 3 and 4, 2-bit entries
+     - ``a_fifo_count``, ``a_fifo_valid_held``
+     - induction (PDR)
+     - no push when full, no pop when empty
+     - Count and full flag follow pushes and pops. The head is valid only
+       with entries stored.
+   * -
+     - ``a_fifo_head_latency``
+     - induction (PDR)
+     -
+     - An entry stored before an edge and not popped at it is at the head
+       after that edge.
+   * -
+     - ``a_fifo_followed_inside``, ``a_fifo_order``
+     - induction (PDR)
+     -
+     - A followed entry stays inside until popped, and leaves at exactly the
+       pop its place in order gives, with its data. Nothing is lost,
+       duplicated or reordered.
+   * - ``pzl_digest_stream``, 40-byte records (three beats)
+     - ``a_axis_quiet_in_reset``, ``a_axis_hold``
+     - induction
+     - FIFO head held until popped
+     - ``tvalid`` is low in reset. A beat offered with ``tready`` low stays,
+       unchanged, until taken.
+   * -
+     - ``a_axis_beat``, ``a_stream_pop_once``, ``a_stream_done``,
+       ``a_stream_state``
+     - induction
+     -
+     - Every record leaves as its beats in order with the right bytes,
+       ``tkeep`` and ``tlast``; it is popped once, after its last beat is
+       loaded, and its end is reported once.
+   * - ``pzl_ingress``, full size
+     - ``a_ingress_quiet_in_reset``, ``a_ingress_ready_rules``
+     - induction
+     - control request held until taken
+     - No header or control request is taken in reset. The header port is
+       ready only after a clock out of reset with initialization done, the
+       ingress enabled and a credit held.
+   * -
+     - ``a_ingress_slot_order``, ``a_ingress_hdr_fields``,
+       ``a_ingress_ctrl_fields``, ``a_ingress_one_slot``
+     - induction
+     -
+     - Every accepted header and control request leaves exactly once, in
+       order, two clocks later, with its fields; no other slot leaves.
+   * -
+     - ``a_ingress_claim_first``, ``a_ingress_clear_gap``
+     - induction
+     -
+     - A clock claimed by a parser re-entry and the clock behind a
+       read-and-clear take no slot.
+   * -
+     - ``a_ingress_credits``, ``a_ingress_credit_overflow``
+     - induction
+     -
+     - Credits follow grants and accepted headers, never exceed 4,095, are
+       never below one when a header is taken, and a grant at 4,095 raises
+       the overflow flag.
+   * -
+     - ``a_ingress_ctrl_bound``, ``a_ingress_ctrl_state``
+     - induction
+     -
+     - Under any header traffic a waiting control request is taken by its
+       second clock, plus one clock for each clock claimed by a re-entry
+       meanwhile.
+   * - ``pzl_tcam_encoder``, 256 entries in groups of 16
+     - ``a_enc_hit``, ``a_enc_lowest``
+     - induction
+     - none
+     - The result hits exactly when an entry matches, and its index is the
+       lowest matching one.
+   * - ``pzl_ternary``, full size
+     - ``a_tern_idle``, ``a_tern_lowest``, ``a_tern_winner``
+     - not decided: bounded, depth 8, over the time limit
+     - one access per clock, one operation per control slot
+     - For any entry, chained or unchained: if it matches a lookup, the
+       result hits at it or at a lower index; if it wins, it matched, and the
+       action fields are those it held when the lookup compared, never a
+       mix of an old and a new entry.
+   * - ``pzl_salu``, 4 rows
+     - ``a_salu_row_order``, ``a_salu_replace``, ``a_salu_ctrl_read``
+     - bounded, depth 8
+     - one request per clock, clear only with read
+     - Every packet update and control read takes the row as left by every
+       earlier request of that row in slot order, at distances 1, 2 and 3 or
+       more, for every cell width single and paired; control writes and
+       clears replace the whole row.
+   * - ``pzl_counter``, 4 pairs
+     - ``a_counter_order``
+     - bounded, depth 9
+     - one request per clock, clear only with read
+     - Every packet update and control read takes the pair equal to the
+       updates (one packet, its bytes), writes and clears before it applied
+       one at a time in slot order, at distances 1 to 4.
+
+The ternary job has no answer yet. At depth 8 the solver found no
+counterexample in the clocks it finished, but the last clock (a lookup in
+clock 3 behind two control slots) was stopped undecided after 8 minutes, so
+the job fails its time limit and is listed in ``dv/known_failing.txt``. A
+run with the written entries limited to a window of four was no faster. The
+encoder is proved for all 256 entries on its own, and the ternary
+assertions run in every simulation.
+
+The SALU and counter checkers learn a row from its first access, because the
+arrays have no reset. The SALU checker compares the loop's input row and the
+control reads with the in-order model, and takes a packet's new row from the
+loop's own result, so the cell arithmetic is checked by the ``salu`` bench
+and not by the proof. The counter checker computes the sums itself. The
+meters, the parser and the exact-match table have no proof yet.
+
 Mutants
 =======
 

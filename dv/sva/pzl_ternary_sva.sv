@@ -1,0 +1,173 @@
+module pzl_ternary_sva
+  import pzl_pkg::*;
+  import pzl_phv_pkg::*;
+  import pzl_cfg_pkg::*;
+(
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic                                  i_look,
+    input logic                                  i_chained,
+    input logic         [        TERN_KEY_W-1:0] i_key,
+    input logic                                  i_ctrl,
+    input logic                                  i_ctrl_pair,
+    input logic         [        TERN_IDX_W-1:0] i_ctrl_idx,
+    input logic                                  i_ctrl_write,
+    input logic                                  i_ctrl_clear,
+    input logic         [$bits(tern_pair_t)-1:0] i_ctrl_wdata,
+    input logic                                  i_init,
+    input logic         [        TERN_IDX_W-1:0] i_init_row,
+    input logic                                  o_hit,
+    input tern_action_t                          o_act,
+    input logic         [        TERN_IDX_W-1:0] enc_index
+);
+
+  localparam int unsigned PAIR_W = TERN_IDX_W - 1;
+  localparam int unsigned ENTRY_W = $bits(tern_entry_t);
+  localparam int unsigned LOOK_LAT = 3;
+
+  typedef logic [TERN_ACT_W-1:0] fields_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [TERN_W-1:0] mask;
+    logic [TERN_W-1:0] value;
+    fields_t           fields;
+  } shadow_t;
+
+  function automatic fields_t fields_of(input tern_action_t act);
+    return {act.next_en, act.next_table, act.res_idx, act.ad_addr, act.action};
+  endfunction
+
+  function automatic logic hits(input shadow_t entry, input logic [TERN_W-1:0] key);
+    return entry.valid && (((key ^ entry.value) & entry.mask) == '0);
+  endfunction
+
+  // The entry followed is taken in reset and held. The proof leaves the
+  // choice free, so it holds for every entry. The formal tool does not take
+  // the anyconst attribute here, so the choice is latched instead. In
+  // simulation a new entry is drawn at every reset.
+  logic [TERN_IDX_W-1:0] followed;
+`ifdef FORMAL
+  (* anyseq *) logic [TERN_IDX_W-1:0] choice;
+`else
+  logic [TERN_IDX_W-1:0] choice;
+
+  always_ff @(posedge i_clk) begin
+    choice <= TERN_IDX_W'($urandom);
+  end
+`endif
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      followed <= choice;
+    end
+  end
+
+  // both entries of the followed pair, written in slot order
+  tern_entry_t                  wentry;
+  tern_pair_t                   wpair;
+  logic                         store;
+  logic                         load;
+  logic        [TERN_IDX_W-1:0] index;
+  logic                         pair_slot;
+  shadow_t                      even_r;
+  shadow_t                      odd_r;
+  shadow_t                      even_new;
+  shadow_t                      odd_new;
+  logic                         even_store;
+  logic                         odd_store;
+
+  assign wentry    = tern_entry_t'(i_ctrl_wdata[ENTRY_W-1:0]);
+  assign wpair     = tern_pair_t'(i_ctrl_wdata);
+  assign store     = (i_ctrl && (i_ctrl_write || i_ctrl_clear)) || i_init;
+  assign load      = i_ctrl && i_ctrl_write;
+  assign index     = i_init ? i_init_row : i_ctrl_idx;
+  assign pair_slot = i_ctrl && i_ctrl_pair;
+
+  always_comb begin
+    even_new = '0;
+    odd_new  = '0;
+    if (load && pair_slot) begin
+      even_new = '{wpair.act.valid, wpair.lo_mask, wpair.lo_value, fields_of(wpair.act)};
+      odd_new  = '{wpair.act.valid, wpair.hi_mask, wpair.hi_value, fields_of(wpair.act)};
+    end else if (load) begin
+      even_new = '{wentry.act.valid, wentry.mask, wentry.value, fields_of(wentry.act)};
+      odd_new  = even_new;
+    end
+    if (pair_slot) begin
+      even_store = store && (PAIR_W'(index) == followed[TERN_IDX_W-1:1]) &&
+          (index[TERN_IDX_W-1:PAIR_W] == '0);
+      odd_store = even_store;
+    end else begin
+      even_store = store && (index == {followed[TERN_IDX_W-1:1], 1'b0});
+      odd_store  = store && (index == {followed[TERN_IDX_W-1:1], 1'b1});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      even_r.valid <= 1'b0;
+      odd_r.valid  <= 1'b0;
+    end else begin
+      if (even_store) begin
+        even_r <= even_new;
+      end
+      if (odd_store) begin
+        odd_r <= odd_new;
+      end
+    end
+  end
+
+  // does the followed entry match this lookup
+  logic    match;
+  fields_t fields;
+
+  always_comb begin
+    if (!followed[0]) begin
+      match = hits(even_r, i_key[TERN_W-1:0]) &&
+          (!i_chained || hits(odd_r, i_key[TERN_KEY_W-1:TERN_W]));
+      fields = even_r.fields;
+    end else begin
+      match  = !i_chained && hits(odd_r, i_key[TERN_W-1:0]);
+      fields = odd_r.fields;
+    end
+  end
+
+  logic    [LOOK_LAT-1:0] look_r;
+  logic    [LOOK_LAT-1:0] match_r;
+  fields_t [LOOK_LAT-1:0] fields_r;
+  logic [TERN_IDX_W-1:0]  winner_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_r <= '0;
+    end else begin
+      look_r <= {look_r[LOOK_LAT-2:0], i_look};
+    end
+    match_r  <= {match_r[LOOK_LAT-2:0], match};
+    fields_r <= {fields_r[LOOK_LAT-2:0], fields};
+    winner_r <= enc_index;
+  end
+
+  a_tern_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) look_r[LOOK_LAT-1] || !o_hit)
+  else $error("pzl_ternary_sva: hit without a lookup");
+
+  a_tern_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(look_r[LOOK_LAT-1] && match_r[LOOK_LAT-1]) || (o_hit && winner_r <= followed))
+  else $error("pzl_ternary_sva: entry %0d matches, result %0d hit %0d", followed, winner_r, o_hit);
+
+  // the winner's action is that of the entry the lookup compared against
+  a_tern_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(look_r[LOOK_LAT-1] && o_hit && winner_r == followed) ||
+      (match_r[LOOK_LAT-1] && o_act.valid && fields_of(
+      o_act
+  ) == fields_r[LOOK_LAT-1]))
+  else
+    $error("pzl_ternary_sva: entry %0d won without matching or with other action fields", followed);
+
+endmodule
+
+bind pzl_ternary pzl_ternary_sva u_sva (.*);
