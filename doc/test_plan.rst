@@ -371,11 +371,11 @@ the ternary checker follows one entry drawn at every reset.
 
 The ternary job has no answer yet. At depth 8 the solver found no
 counterexample in the clocks it finished, but the last clock (a lookup in
-clock 3 behind two control slots) was stopped undecided after 8 minutes, so
-the job stops at its own timeout of 420 seconds and is listed in ``dv/known_failing.txt``. A
-run with the written entries limited to a window of four was no faster. The
-encoder is proved for all 256 entries on its own, and the ternary
-assertions run in every simulation.
+clock 3 behind two control slots) was stopped undecided after 8 minutes.
+The job stops at its own timeout of 420 seconds and is listed in
+``dv/known_failing.txt``. A run with the written entries limited to a window
+of four was no faster. The encoder is proved for all 256 entries on its own,
+and the ternary assertions run in every simulation.
 
 The SALU and counter checkers learn a row from its first access, because the
 arrays have no reset. The SALU checker compares the loop's input row and the
