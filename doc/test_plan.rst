@@ -130,12 +130,14 @@ model's count. Programs are loaded through AXI4-Lite only.
        bit must stay set and the counter must read 1 from the meeting clock
        on
    * - ``top_setting_change``
-     - a ``DEPENDENCY`` write and a parse-depth change of ``CTRL``, each
-       issued with headers offered on every clock while credits return from
-       four edges before to four edges after the write; the write must be
-       accepted exactly when no header is in flight and ``o_hdr_ready`` is
-       low at the edge that takes it, and every header admitted after it
-       must match the model and the latency of the new setting
+     - a ``DEPENDENCY`` write of stage 1 behind a ring read, and a
+       parse-depth change of ``CTRL``, each issued with headers offered on
+       every clock while credits return from four edges before to 32 edges
+       after the write; the write must be accepted exactly when no header is
+       in flight and ``o_hdr_ready`` is low in its check clock, an accepted
+       write must keep ``o_hdr_ready`` low up to the first clock of its
+       response, and every header admitted after it must match the model and
+       the latency of the new setting
    * - ``top_reset_traffic``
      - a random program with every feature on, reset in mid-traffic with
        commands, reads, a flip and a ternary commit in flight, again during

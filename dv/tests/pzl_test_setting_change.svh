@@ -18,9 +18,10 @@ endtask
 
 // the write is taken at the edge that has seen both its address and its data; the model
 // changes there if the pipeline is idle, which the ports show as no header since the drain
-// and o_hdr_ready low
+// and o_hdr_ready low; ready_edge is the first edge with o_hdr_ready high up to the response
 task automatic sc_watch(input logic [19:0] addr, input logic [31:0] data,
-                        input longint drained_edge, output bit expect_okay, output longint taken);
+                        input longint drained_edge, output bit expect_okay, output longint taken,
+                        output longint ready_edge);
   longint address_edge;
   longint data_edge;
   address_edge = -1;
@@ -35,6 +36,13 @@ task automatic sc_watch(input logic [19:0] addr, input logic [31:0] data,
   if (expect_okay) begin
     tb.u_sb.model.reg_write(addr, data);
     tb.u_sb.new_program(tb.u_sb.model.program_latency());
+  end
+
+  // the header port stays low up to the first clock of the write's response
+  ready_edge = -1;
+  while (tb.axil_bvalid !== 1'b1) begin
+    @(posedge tb.clk);
+    if (tb.hdr_ready === 1'b1 && ready_edge < 0) ready_edge = tb.cycle;
   end
 endtask
 
@@ -61,6 +69,7 @@ task automatic sc_trial(input bit parse_depth, input int offset);
   longint        write_at;
   longint        taken;
   longint        answered;
+  longint        ready_edge;
   bit            expect_okay;
   if (parse_depth) begin
     addr = GLOBAL_BASE + 20'(REG_CTRL);
@@ -96,7 +105,7 @@ task automatic sc_trial(input bit parse_depth, input int offset);
           tb.u_axil.write(addr, data, 4'hF, resp);
           answered = tb.cycle;
         end
-        sc_watch(addr, data, drained_edge, expect_okay, taken);
+        sc_watch(addr, data, drained_edge, expect_okay, taken, ready_edge);
       join
     end
   join
@@ -107,6 +116,13 @@ task automatic sc_trial(input bit parse_depth, input int offset);
               write_at + offset,
               resp,
               expect_okay ? EhRespOkay : RespSlverr
+              ));
+  expect_that(!expect_okay || ready_edge < 0, $sformatf(
+              "%s write taken at %0d and answered at %0d: o_hdr_ready high at %0d",
+              parse_depth ? "parse depth" : "dependency",
+              taken,
+              answered,
+              ready_edge
               ));
   if (resp == RespSlverr) tb.u_sb.model.raise_error(ESRC_REFUSED);
   if (expect_okay) sc_accepted_writes++;
