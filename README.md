@@ -157,16 +157,37 @@ routed, and no timing after layout exists.
   only in the digest unit bench.
 - A ring transaction has no time-out; the ring is a closed loop of registers,
   so one cannot be lost short of a fault.
-- Not exercised: the `REFUSED`, `UNCLAIMED`, `CREDIT_OVF`, `BAD_HDR` and
-  `BAD_CMD` counters at saturation at the top level (the control-register
-  unit bench drives each to 65,535; `top_errors` does so for `BAD_ACCESS`
-  only), and a counter cleared in the clock of its error at the top level,
-  whose clock the ports do not show.
+- A counter cleared in the clock of a `REFUSED` or `BAD_CMD` error is not
+  reached at the top level. Both errors act in the same clock after their
+  write is taken as a clear does after its own, and the slave takes one write
+  at a time, so the two writes are always two or more clocks apart. The
+  control-register unit bench clears in the clock of an error for the other
+  four counters only. `top_err_clear_race` reaches the case for those four;
+  it finds the meeting clock from `o_irq` and takes `ERR_CLEAR` to act in the
+  same clock as a W1C of `ERR_STATUS`, because no port shows the counter
+  clear.
+- The saturation tests miss the 5-minute aim for a test, because 65,538
+  errors on the write or read channel take two clocks each (three for the
+  commands past the end of a table). On a loaded machine `top_sat_refused`
+  and `top_sat_bad_cmd` ran 131,296 clocks in 9 and 10 minutes,
+  `top_sat_unclaimed` 196,833 clocks in 14 minutes and `top_sat_ports`
+  135,282 clocks in 19 minutes.
 - `top_reset_traffic` resets once in mid-traffic per seed, then during and
   just after initialization; the full register and table check runs after
   the last of the three. Its last program runs 600 packets.
 - Mutant rows M22 and M48 are the same fault on the same line, named with two
   different tests.
-- `top_random_program` reaches into members of the model class and the
-  driver's shadow tables directly; it does not change parser, emit or digest
-  registers under traffic, whose order the specification leaves free.
+- Under heavy load the simulator can restart a run from the beginning in a
+  slower mode. With the load average at 45 to 60 and about 1 GB of memory
+  free, 2 of 5 top-level runs with the usual settings restarted
+  (`top_setting_change` and `top_sat_refused`, each twice in one run), 94
+  seconds to 12 minutes after their start and at simulated times from 1.3 to
+  66 us; the other three were `top_err_clear_race`, `top_setting_change` and
+  `top_sat_ports`. A run that restarts twice does not finish within the
+  30-minute limit of a test. The restart points follow the load, not a step
+  of the test, and no testbench construct was found that causes them. None
+  of the runs on one simulation thread restarted (`top_sat_refused`,
+  `top_sat_unclaimed`, `top_sat_bad_cmd`, `top_dep_refused`); the details are
+  in `tools/README.rst`.
+- `top_random_program` does not change parser, emit or digest registers
+  under traffic, whose order the specification leaves free.
