@@ -171,7 +171,8 @@ routed, and no timing after layout exists.
   commands past the end of a table). On a loaded machine `top_sat_refused`
   and `top_sat_bad_cmd` ran 131,296 clocks in 9 and 10 minutes,
   `top_sat_unclaimed` 196,833 clocks in 14 minutes and `top_sat_ports`
-  135,282 clocks in 19 minutes.
+  135,282 clocks in 19 minutes. `top_sat_ports` ran under `make run-one`; the
+  other three ran the same simulator command on one thread.
 - `top_reset_traffic` resets once in mid-traffic per seed, then during and
   just after initialization; the full register and table check runs after
   the last of the three. Its last program runs 600 packets.
