@@ -179,16 +179,14 @@ routed, and no timing after layout exists.
 - Mutant rows M22 and M48 are the same fault on the same line, named with two
   different tests.
 - Under heavy load the simulator can restart a run from the beginning in a
-  slower mode. With the load average at 45 to 60 and about 1 GB of memory
+  slower mode. With the load average at 40 to 60 and about 1 GB of memory
   free, 2 of 5 top-level runs with the usual settings restarted
-  (`top_setting_change` and `top_sat_refused`, each twice in one run), 94
-  seconds to 12 minutes after their start and at simulated times from 1.3 to
-  66 us; the other three were `top_err_clear_race`, `top_setting_change` and
-  `top_sat_ports`. A run that restarts twice does not finish within the
-  30-minute limit of a test. The restart points follow the load, not a step
-  of the test, and no testbench construct was found that causes them. None
-  of the runs on one simulation thread restarted (`top_sat_refused`,
-  `top_sat_unclaimed`, `top_sat_bad_cmd`, `top_dep_refused`); the details are
-  in `tools/README.rst`.
+  (`top_setting_change` and `top_sat_refused`, each twice in one run), and 2
+  of 6 runs on one simulation thread (`top_err_clear_race` and
+  `top_sat_ports`), from 74 seconds to 12 minutes after their start and at
+  simulated times from 0.9 to 66 us. A run that restarts twice does not
+  finish within the 30-minute limit of a test. The restart points follow the
+  load, not a step of the test, and no testbench construct was found that
+  causes them. The details are in `tools/README.rst`.
 - `top_random_program` does not change parser, emit or digest registers
   under traffic, whose order the specification leaves free.
