@@ -184,8 +184,9 @@ routed, and no timing after layout exists.
   (`top_errors` once, `top_setting_change` and `top_sat_refused` twice
   each), and 2 of 6 runs on one simulation thread (`top_err_clear_race` and
   `top_sat_ports`), from 74 seconds to 12 minutes after their start and at
-  simulated times from 0.9 to 66 us. A run that restarts twice does not
-  finish within the 30-minute limit of a test. The restart points follow the
+  simulated times from 0.9 to 66 us. The runs that restarted were stopped,
+  because they then ran far slower (one had reached clock 193 of its third
+  start 12 minutes into the run). The restart points follow the
   load, not a step of the test, and no testbench construct was found that
   causes them. The details are in `tools/README.rst`.
 - `top_random_program` does not change parser, emit or digest registers
