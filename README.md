@@ -180,7 +180,7 @@ routed, and no timing after layout exists.
   different tests.
 - Under heavy load the simulator can restart a run from the beginning in a
   slower mode. With the load average at 40 to 60 and about 1 GB of memory
-  free, 3 of 6 top-level runs with the usual settings restarted
+  free, 3 of 7 top-level runs with the usual settings restarted
   (`top_errors` once, `top_setting_change` and `top_sat_refused` twice
   each), and 2 of 6 runs on one simulation thread (`top_err_clear_race` and
   `top_sat_ports`), from 74 seconds to 12 minutes after their start and at
