@@ -258,7 +258,9 @@ failing case, its severity, the fix, and the test or run that covers it.
        output against the laid-over values fails on a correct design.
      - false alarm
      - The output checks start in the third clock after reset.
-     - ``top_reset_traffic``.
+     - ``top_reset_traffic`` (seed 21 passed its mid-traffic reset without a
+       failed check, then was stopped when the machine ran out of memory; the
+       test has not passed on this design yet).
    * - B-4
      - A write of none to the dependency setting of stage 0 would make
        stage 0 take the parser-side bus as the base of its output.
