@@ -129,6 +129,11 @@ routed, and no timing after layout exists.
   wire allowance; `make boundary-timing` times two stage netlists joined at
   the bus. The ports of the other units keep 20 % of the period on each
   side, which is sound only where one side is a register.
+- `top_salu_throughput` has not passed since the stage output became a
+  register: its one run reached the 30-minute limit after the simulator
+  restarted twice on internal faults, with no check failed. `top_reset_traffic`
+  was stopped by the machine running out of memory after its mid-traffic
+  reset, also with no check failed. Both need a run on a quiet machine.
 - The synthesis rule's netlist does not depend on the RTL files, so after an
   RTL change `make synth` needs a new `BUILD` folder (or the old one removed).
 - The SALU's one-clock loop holds, besides one add or compare and the select,
