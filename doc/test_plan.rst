@@ -194,6 +194,118 @@ Unit benches
    * - ``model``
      - the reference model against hand-computed values
 
+Coverage
+========
+
+``make coverage`` runs every test of ``dv/tests.mk`` in Verilator with line
+and branch coverage of ``rtl/`` and the cover points below, merges the runs,
+and prints line and branch coverage per file, per unit (folder of ``rtl/``)
+and in total. It fails if either total is below 90 %, if a cover point of
+this section is never hit or is missing from the data, or if a test fails
+that is not listed in ``dv/known_failing.txt`` or
+``dv/vl_known_failing.txt``. The simulation models of the RAM macros are left
+out of the figures. Every exclusion is a line range in
+``dv/coverage_exclusions.txt`` with its reason, and only code that no legal
+stimulus reaches is excluded. A line or branch point counts as hit when any
+instance in any test hit it.
+
+The cover points are concurrent ``cover property`` statements in
+``dv/cover``, bound into the units of the top-level testbench, so their hits
+come from the top-level tests only. Each is counted over all instances of
+its unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Cover point
+     - Unit
+     - Event
+   * - ``c_ingress_back_to_back_64``
+     - ingress
+     - 64 headers accepted in 64 consecutive clocks
+   * - ``c_ingress_no_credit``
+     - ingress
+     - a header waits with no credit left
+   * - ``c_ingress_header_and_command``
+     - ingress
+     - a header and a control request offered in the same clock
+   * - ``c_parser_short``
+     - parser
+     - a packet shorter than an extracted field or advance (``SHORT``)
+   * - ``c_parser_depth``
+     - parser
+     - a parse that runs out of transitions (``DEPTH``)
+   * - ``c_parser_tcam_miss``
+     - parser
+     - a state and lookahead that no parse entry matches
+   * - ``c_parser_second_pass``
+     - parser
+     - a deep packet re-entering the engines
+   * - ``c_stage_flip_between_packets``
+     - stage
+     - a bank flip reaches a stage between two packets
+   * - ``c_ternary_chained_half_match``
+     - ternary
+     - a chained lookup where only one half of an entry matches
+   * - ``c_ternary_several_matches``
+     - ternary
+     - a lookup that matches more than one entry
+   * - ``c_ternary_write_beside_lookup``
+     - ternary
+     - an entry write in the clock of a lookup
+   * - ``c_exact_lookup_beside_write``
+     - exact
+     - a lookup in the clock of a way write or clear
+   * - ``c_exact_key_in_two_places``
+     - exact
+     - a lookup that finds its key in two places, as during a cuckoo move
+   * - ``c_exact_stash_hit``
+     - exact
+     - a lookup answered from the stash
+   * - ``c_salu_same_index_d1``
+     - SALU
+     - packets on the same index 1 clock apart
+   * - ``c_salu_same_index_d2``
+     - SALU
+     - packets on the same index 2 clocks apart, with no nearer one between
+   * - ``c_salu_same_index_d3``
+     - SALU
+     - packets on the same index 3 clocks apart, with no nearer one between
+   * - ``c_salu_alternating_pair``
+     - SALU
+     - two indices alternating every clock
+   * - ``c_salu_ctrl_write_in_flight``
+     - SALU
+     - a control write to a row that an earlier request still has in the loop
+   * - ``c_salu_ctrl_clear_in_flight``
+     - SALU
+     - a read-and-clear of a row that an earlier request still has in the loop
+   * - ``c_counter_same_pair_d1``
+     - counter
+     - the same pair counted in two consecutive clocks
+   * - ``c_counter_clear_after_update``
+     - counter
+     - a read-and-clear of the pair counted in the clock before
+   * - ``c_meter_same_index_d1``
+     - meter
+     - the same meter in two consecutive clocks
+   * - ``c_meter_green``
+     - meter
+     - a green packet leaving the meter
+   * - ``c_meter_yellow``
+     - meter
+     - a yellow packet leaving the meter
+   * - ``c_meter_red``
+     - meter
+     - a red packet leaving the meter
+   * - ``c_digest_drop``
+     - digest
+     - a record dropped by the limiter or a full FIFO
+   * - ``c_digest_stream_stall``
+     - digest
+     - a record held by ``tready`` low
+
 Mutants
 =======
 

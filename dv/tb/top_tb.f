@@ -1,2 +1,3 @@
 -f rtl/pzl_top.f
 -f dv/tb/tb.f
+-f dv/cover/cover.f
