@@ -38,7 +38,7 @@ help:
 	@echo "make elab       elaboration check: no latches, loops, undriven or multiply driven nets"
 	@echo "make test       every test of dv/tests.mk in the simulator, $(NPROC) at a time"
 	@echo "make run-one T=name   one test"
-	@echo "make coverage   every test in Verilator with line, branch and toggle coverage"
+	@echo "make coverage   every test in Verilator with line and branch coverage and the cover points"
 	@echo "make vl-test    every test in Verilator without coverage"
 	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest, with equivalence checks"
 	@echo "make pnr        layout of $(PNR_TOP) in the stock OpenROAD flow (after synth)"

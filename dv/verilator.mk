@@ -6,9 +6,9 @@ VL_DIR := $(BUILD)/vl
 COV_DIR := $(BUILD)/cov
 VL_TEST_TIMEOUT ?= 1800
 
-# builds and runs at once. The top-level coverage build verilates in up to 6 GB and its
-# C++ jobs take about 0.6 GB each, and six jobs kept a coverage run under 7.4 GB.
+# builds and runs at once, and C++ jobs of one build
 VL_JOBS ?= 6
+VL_BUILD_JOBS ?= $(NPROC)
 
 # the tasks of dv/tests are kept out of line (no_inline_task), so each test compiles to a
 # function of its own. Inlined into one initial block, they stalled the optimizer for over
@@ -16,11 +16,31 @@ VL_JOBS ?= 6
 # functions reach as IMPURE, and compiles it correctly. A task that forces a signal stays
 # inline with its callers, because Verilator refuses a force in an out-of-line task.
 VL_FLAGS := --cc --exe --main --timing --assert --timescale 1ns/1ps --x-assign unique \
-  --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --prefix Vsim -o sim
-VL_COV_FLAGS := --coverage-line --coverage-toggle $(COV_DIR)/coverage_off.vlt
+  --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --prefix Vsim -o sim \
+  --output-split 5000 --output-split-cfuncs 2000
+VL_COV_FLAGS := --coverage-line --coverage-user $(COV_DIR)/coverage_off.vlt
 
 VL_OPT ?= -O1
-VL_MAKE_FLAGS = OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=-O2
+VL_MAKE_FLAGS = OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=-O2 $(if $(VL_CCACHE),OBJCACHE=ccache) \
+  -f $(abspath $(BUILD))/vl_objects.mk
+
+# The tasks of the error and reset tests are inline, so the test module's initial block
+# becomes one C++ function of about 350,000 lines, which took over 30 minutes at -O1. The
+# test module is compiled without optimization; the design, bus models and reference model
+# keep theirs.
+$(BUILD)/vl_objects.mk:
+	@mkdir -p $(@D)
+	@printf '%s\n' 'Vsim_pzl_test%.o: override OPT_FAST := -O0' 'Vsim_pzl_test%.o: override OPT_SLOW := -O0' > $@
+
+# every build compiles the same Verilator runtime, which ccache then does only once
+VL_CCACHE := $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+# Verilator flattens the top, which gave 300 MB of C++ for the twelve stages. These
+# modules are verilated once per parameter set instead. The stage itself is not one of
+# them because its STAGE_ID makes twelve different blocks, and the tests read the SALU,
+# counter and meter RAMs by hierarchical name, which a hierarchical block hides.
+VL_HIER_BLOCKS ?= pzl_ternary pzl_vliw pzl_exact pzl_action_fetch pzl_gateway pzl_parser_engine
 
 # simulator arguments: -G and +define go to the build, a random start state
 # (-initreg random:N, --two-state=random:N) becomes Verilator's random reset
@@ -45,6 +65,7 @@ $(foreach d,$(VL_DIR) $(COV_DIR),$(foreach t,$(TESTS),$(eval \
 
 VL_BUILDS := $(sort $(foreach t,$(TESTS),$(call vl_build,$(t))))
 VL_TOP_BUILD := $(call vl_build,$(firstword $(filter top_%,$(TESTS))))
+VL_ARGS.$(VL_TOP_BUILD) += --hierarchical $(BUILD)/vl_hier.vlt
 
 $(COV_DIR)/%: VL_FLOW_FLAGS = $(VL_COV_FLAGS)
 $(COV_DIR)/%: VL_COV_RUN = +verilator+coverage+file+$(@:.rc=.dat)
@@ -54,26 +75,28 @@ $(COV_DIR)/%: VL_COV_RUN = +verilator+coverage+file+$(@:.rc=.dat)
 # verilation is skipped when its inputs are unchanged, and the C++ make rebuilds what changed
 define vl_build_recipe
 @mkdir -p $(@D)
-@echo "verilate $*"
-@date +%s > $(@D)/build.start
-@$(VERILATOR) $(VL_FLAGS) $(VL_FLOW_FLAGS) --Mdir $(@D) $(VL_ARGS.$*) > $(@D)/build.log 2>&1 \
-  || { grep -m 5 '%Error' $(@D)/build.log; echo "verilate $*: failed, see $(@D)/build.log"; exit 1; }
-@echo "verilated $* in $$(( $$(date +%s) - $$(cat $(@D)/build.start) )) s"
-+@$(MAKE) --no-print-directory -C $(@D) -f Vsim.mk $(VL_MAKE_FLAGS) >> $(@D)/build.log 2>&1 \
-  || { echo "compile $*: failed, see $(@D)/build.log"; exit 1; }
-@echo "built $* in $$(( $$(date +%s) - $$(cat $(@D)/build.start) )) s"
+@echo "build $*"
++@TIMEFORMAT="built $* in %0R s, %0U s of CPU"; { time $(VERILATOR) $(VL_FLAGS) $(VL_FLOW_FLAGS) \
+  --Mdir $(@D) $(VL_ARGS.$*) --build -j $(VL_BUILD_JOBS) -MAKEFLAGS "$(VL_MAKE_FLAGS)" \
+  > $(@D)/build.log 2>&1; } 2> $(@D)/build.time \
+  || { grep -m 5 '%Error' $(@D)/build.log; echo "build $*: failed, see $(@D)/build.log"; exit 1; }
+@cat $(@D)/build.time
 endef
 
-$(VL_DIR)/bin/%/sim: vl-force
+$(VL_DIR)/bin/%/sim: vl-force | $(BUILD)/vl_hier.vlt $(BUILD)/vl_objects.mk
 	$(vl_build_recipe)
 
-$(COV_DIR)/bin/%/sim: vl-force | $(COV_DIR)/coverage_off.vlt
+$(COV_DIR)/bin/%/sim: vl-force | $(COV_DIR)/coverage_off.vlt $(BUILD)/vl_hier.vlt $(BUILD)/vl_objects.mk
 	$(vl_build_recipe)
 
 # coverage is counted in the design only
 $(COV_DIR)/coverage_off.vlt:
 	@mkdir -p $(@D)
 	@printf '%s\n' '`verilator_config' 'coverage_off -file "dv/*"' > $@
+
+$(BUILD)/vl_hier.vlt:
+	@mkdir -p $(@D)
+	@{ echo '`verilator_config'; for m in $(VL_HIER_BLOCKS); do echo "hier_block -module \"$$m\""; done; } > $@
 
 define vl_run_recipe
 @mkdir -p $(@D)
@@ -97,25 +120,33 @@ vl_report = for t in $(TESTS); do grep -qx 0 $(1)/test/$$t.rc 2>/dev/null && gre
   $(1)/test/$$t.log || echo "$$t: $$(grep -m 1 -E '%Error|^FAIL' $(1)/test/$$t.log 2>/dev/null \
   || echo "no error line, exit status $$(cat $(1)/test/$$t.rc 2>/dev/null)")"; done
 
+# tests that fail in either simulator
+VL_KNOWN = $(BUILD)/vl_known_failing.txt
+vl_known = cat dv/known_failing.txt dv/vl_known_failing.txt > $(VL_KNOWN)
+
+# the top-level build goes first, since it takes longest
+vl_all = $(MAKE) --no-print-directory -j$(VL_JOBS) -k $(1)/bin/$(VL_TOP_BUILD)/sim \
+  $(TESTS:%=$(1)/test/%.rc)
+
 vl-build:
 	@$(MAKE) --no-print-directory -j$(VL_JOBS) $(VL_BUILDS:%=$(VL_DIR)/bin/%/sim)
 
 vl-test:
 	@rm -rf $(VL_DIR)/test
-	@start=$$(date +%s); $(MAKE) --no-print-directory -j$(VL_JOBS) -k $(VL_DIR)/bin/$(VL_TOP_BUILD)/sim \
-	  $(TESTS:%=$(VL_DIR)/test/%.rc); echo "builds and tests: $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); $(call vl_all,$(VL_DIR)); echo "builds and tests: $$(( $$(date +%s) - start )) s"
 	@$(call vl_report,$(VL_DIR))
-	@dv/test_summary.sh $(VL_DIR)/test dv/known_failing.txt $(TESTS)
+	@$(vl_known); dv/test_summary.sh $(VL_DIR)/test $(VL_KNOWN) $(TESTS)
+
+COV_REPORT = python3 dv/coverage_report.py --exclusions dv/coverage_exclusions.txt \
+  --plan doc/test_plan.rst $(addprefix --skip ,$(MACRO_MODELS)) --holes $(COV_DIR)/holes.txt
 
 coverage:
-	@rm -rf $(COV_DIR)/test $(COV_DIR)/annotated
-	@start=$$(date +%s); $(MAKE) --no-print-directory -j$(VL_JOBS) -k $(COV_DIR)/bin/$(VL_TOP_BUILD)/sim \
-	  $(TESTS:%=$(COV_DIR)/test/%.rc); echo "builds and tests: $$(( $$(date +%s) - start )) s"
+	@rm -rf $(COV_DIR)/test $(COV_DIR)/merged.dat
+	@start=$$(date +%s); $(call vl_all,$(COV_DIR)); echo "builds and tests: $$(( $$(date +%s) - start )) s"
 	@$(call vl_report,$(COV_DIR))
-	@dv/test_summary.sh $(COV_DIR)/test dv/known_failing.txt $(TESTS) > $(COV_DIR)/summary.txt; \
-	  rc=$$?; cat $(COV_DIR)/summary.txt; \
+	@$(vl_known); dv/test_summary.sh $(COV_DIR)/test $(VL_KNOWN) $(TESTS) > $(COV_DIR)/summary.txt; \
+	  tests=$$?; cat $(COV_DIR)/summary.txt; \
 	  ls $(COV_DIR)/test/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data written"; exit 1; }; \
-	  verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/test/*.dat \
-	  && verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/merged.dat \
-	  && verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
-	  | tee $(COV_DIR)/coverage.txt || exit 1; exit $$rc
+	  verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/test/*.dat || exit 1; \
+	  $(COV_REPORT) $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt; report=$$?; \
+	  [[ $$tests -eq 0 && $$report -eq 0 ]]

@@ -32,16 +32,13 @@ bind pzl_ternary pzl_cover_ternary u_cover (
     .i_ctrl_write (i_ctrl && i_ctrl_write)
 );
 
-bind pzl_exact pzl_cover_exact #(
-    .CANDIDATES(CANDIDATES)
-) u_cover (
+bind pzl_exact pzl_cover_exact u_cover (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_look     (i_look),
     .i_way_write(i_way_ctrl && i_way_write),
     .i_way_clear(i_way_ctrl && i_way_clear),
-    .i_matches  (match_r),
-    .i_stash_hit(|match_r[CANDIDATES-1:WAY_ENTRIES])
+    .i_matches  (match_r)
 );
 
 bind pzl_salu pzl_cover_salu u_cover (
