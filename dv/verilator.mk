@@ -20,9 +20,12 @@ VL_FLAGS := --cc --exe --main --timing --assert --timescale 1ns/1ps --x-assign u
   --output-split 5000 --output-split-cfuncs 2000
 VL_COV_FLAGS := --coverage-line --coverage-user $(COV_DIR)/coverage_off.vlt
 
+# the unit benches run for seconds, so their builds skip optimization
 VL_OPT ?= -O1
-VL_MAKE_FLAGS = OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=-O2 $(if $(VL_CCACHE),OBJCACHE=ccache) \
-  -f $(abspath $(BUILD))/vl_objects.mk
+VL_UNIT_OPT ?= -O0
+vl_opt = $(if $(filter $(VL_TOP_BUILD),$(1)),$(VL_OPT),$(VL_UNIT_OPT))
+vl_make_flags = OPT_FAST=$(call vl_opt,$(1)) OPT_SLOW=$(call vl_opt,$(1)) OPT_GLOBAL=-O2 \
+  $(if $(VL_CCACHE),OBJCACHE=ccache) -f $(abspath $(BUILD))/vl_objects.mk
 
 # The tasks of the error and reset tests are inline, so the test module's initial block
 # becomes one C++ function of about 350,000 lines, which took over 30 minutes at -O1. The
@@ -64,7 +67,8 @@ $(foreach d,$(VL_DIR) $(COV_DIR),$(foreach t,$(TESTS),$(eval \
   $(d)/test/$(t).rc: $(d)/bin/$(call vl_build,$(t))/sim)))
 
 VL_BUILDS := $(sort $(foreach t,$(TESTS),$(call vl_build,$(t))))
-VL_TOP_BUILD := $(call vl_build,$(firstword $(filter top_%,$(TESTS))))
+VL_TOP_TEST := $(firstword $(filter top_%,$(TESTS)))
+VL_TOP_BUILD := $(if $(VL_TOP_TEST),$(call vl_build,$(VL_TOP_TEST)))
 VL_ARGS.$(VL_TOP_BUILD) += --hierarchical $(BUILD)/vl_hier.vlt
 
 $(COV_DIR)/%: VL_FLOW_FLAGS = $(VL_COV_FLAGS)
@@ -76,8 +80,8 @@ $(COV_DIR)/%: VL_COV_RUN = +verilator+coverage+file+$(@:.rc=.dat)
 define vl_build_recipe
 @mkdir -p $(@D)
 @echo "build $*"
-+@TIMEFORMAT="built $* in %0R s, %0U s of CPU"; { time $(VERILATOR) $(VL_FLAGS) $(VL_FLOW_FLAGS) \
-  --Mdir $(@D) $(VL_ARGS.$*) --build -j $(VL_BUILD_JOBS) -MAKEFLAGS "$(VL_MAKE_FLAGS)" \
+@TIMEFORMAT="built $* in %0R s, %0U s of CPU"; { time $(VERILATOR) $(VL_FLAGS) $(VL_FLOW_FLAGS) \
+  --Mdir $(@D) $(VL_ARGS.$*) --build -j $(VL_BUILD_JOBS) -MAKEFLAGS "$(call vl_make_flags,$*)" \
   > $(@D)/build.log 2>&1; } 2> $(@D)/build.time \
   || { grep -m 5 '%Error' $(@D)/build.log; echo "build $*: failed, see $(@D)/build.log"; exit 1; }
 @cat $(@D)/build.time
@@ -125,7 +129,7 @@ VL_KNOWN = $(BUILD)/vl_known_failing.txt
 vl_known = cat dv/known_failing.txt dv/vl_known_failing.txt > $(VL_KNOWN)
 
 # the top-level build goes first, since it takes longest
-vl_all = $(MAKE) --no-print-directory -j$(VL_JOBS) -k $(1)/bin/$(VL_TOP_BUILD)/sim \
+vl_all = $(MAKE) --no-print-directory -j$(VL_JOBS) -k $(if $(VL_TOP_BUILD),$(1)/bin/$(VL_TOP_BUILD)/sim) \
   $(TESTS:%=$(1)/test/%.rc)
 
 vl-build:

@@ -55,10 +55,11 @@ header `sw/pzl_regs.h`.
 ## Running
 
 ```
-make lint elab test mutants
+make lint elab test coverage mutants
 ```
 
-This is the test command, and `.ci/run` calls it. `make lint` runs Verilator
+This is the test command, and `.ci/run` calls it target by target and prints
+the time of each. `make lint` runs Verilator
 (`-Wall`) and slang on the simulation build and on the synthesis build, in
 which the RAM wrappers use the ASAP7 macros; the waivers and their reasons are
 in `rtl/lint_waivers.vlt`. `make elab` checks that the design elaborates
@@ -69,9 +70,16 @@ core, and ends with a line `N passed, M failed`. Tests listed in
 `make mutants` runs the mutant table. `make synth` synthesizes the parser
 engine and entry store, the rest of the top, and the stage as stage 0 and as
 stage 1, at the ASAP7 slow corner, and proves each netlist equal to its RTL.
-`make vl-test` runs the tests in Verilator from one build per file list, and
-`make coverage` does the same with line, branch and toggle coverage of
-`rtl/`. `make help` lists all targets. The commands of the simulator, synthesis, router and equivalence
+`make vl-test` runs the same tests in Verilator from one build per file list.
+In the top-level build the ternary block, VLIW unit, exact table, action fetch,
+gateway and parser engine are verilated once per parameter set as hierarchical
+blocks, and the C++ is compiled in parallel. `make coverage` runs every test
+in Verilator with line and branch coverage of `rtl/` (the RAM macro models
+excluded) and the cover points of the test plan, merges the runs and fails
+below 90 % of lines or branches, on a cover point never hit, or on a failed
+test. The exclusions and their reasons are in `dv/coverage_exclusions.txt`,
+and tests that fail in Verilator only are listed in `dv/vl_known_failing.txt`.
+`make help` lists all targets. The commands of the simulator, synthesis, router and equivalence
 checker are in `tools/` (see `tools/README.rst`).
 
 ## Measured results
@@ -129,15 +137,15 @@ routed, and no timing after layout exists.
   lines, because the four stateful units stay directly under the stage.
 - `make pnr` and `make formal` have not been run; no formal properties are
   written yet.
-- The top-level tests run in CI in the team's simulator only. In Verilator
-  the top-level testbench verilates in about 6 minutes, but one C++ file of
-  the test module takes over 30 minutes to compile on one core, and the
-  design alone is about 300 MB of C++ because all 12 stages are flattened.
-  Only `top_short`, `top_l2l3`, `top_deep_parse` and `top_parse_errors` have
-  run in Verilator (all pass); the others have not. The coverage run of the
-  whole suite misses its 30 minutes after two attempts (unoptimized
-  verilation first, then optimized verilation with test tasks out of line);
-  toggle coverage triples the generated code.
+- `make coverage` has not yet completed on the whole suite, so there is no
+  merged coverage figure and the cover points have not been counted. In the
+  top-level build six units are verilated once per parameter set, toggle
+  coverage is off and the C++ is split and compiled in parallel, but the
+  stage is still flattened twelve times, because its `STAGE_ID` parameter
+  makes twelve different blocks and the tests read the stateful RAMs by
+  hierarchical name. The test module is compiled without optimization,
+  because the inline tasks of the error and reset tests form one C++
+  function of about 350,000 lines.
 - The tasks of `top_errors` and `top_reset_traffic` are not kept out of line
   for Verilator: with the out-of-line mark the team's simulator fell back to
   a much slower mode on `top_errors`, and Verilator refuses a `force` inside
