@@ -30,10 +30,14 @@ vl_make_flags = OPT_FAST=$(call vl_opt,$(1)) OPT_SLOW=$(call vl_opt,$(1)) OPT_GL
 # The tasks of the error and reset tests are inline, so the test module's initial block
 # becomes one C++ function of about 350,000 lines, which took over 30 minutes at -O1. The
 # test module is compiled without optimization; the design, bus models and reference model
-# keep theirs.
+# keep theirs. Its files include the plain header, because a precompiled header is refused
+# at another optimization level, and the settings are private so the headers' own rules
+# keep the build's level.
+VL_TEST_OBJECTS := Vsim_pzl_test%.o
 $(BUILD)/vl_objects.mk:
 	@mkdir -p $(@D)
-	@printf '%s\n' 'Vsim_pzl_test%.o: override OPT_FAST := -O0' 'Vsim_pzl_test%.o: override OPT_SLOW := -O0' > $@
+	@for setting in 'OPT_FAST := -O0' 'OPT_SLOW := -O0' 'VK_PCH_I_FAST := -include Vsim__pch.h' \
+	  'VK_PCH_I_SLOW := -include Vsim__pch.h'; do echo "$(VL_TEST_OBJECTS): private override $$setting"; done > $@
 
 # every build compiles the same Verilator runtime, which ccache then does only once
 VL_CCACHE := $(shell command -v ccache)
