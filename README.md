@@ -97,8 +97,9 @@ checker are in `tools/` (see `tools/README.rst`).
 | Parser engine | met | met with 8 ps; 279,495 cells; proved equal | `make synth` |
 | Parser entry store | met | met with 18 ps; 379,457 cells; proved equal | `make synth` |
 | Rest of the top (stages and parser units as black boxes) | met | met with 9 ps; 1,066,520 cells, 153,728 registers; proved equal | `make synth` (top step) |
-| Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
-| Verilation of the top-level testbench | | 353 s with optimization, one build for every top-level test | `make vl-test` |
+| Coverage of `rtl/`, every test merged | 90 % of lines and of branches, every cover point hit | not measured: the top-level coverage build had not finished compiling; unit benches only so far (see Known issues) | `make coverage` |
+| Top-level coverage build | whole CI run within 30 minutes | verilation 215 s of CPU, 202 MB of C++ in 588 files, largest file 26.5 MB (test module, compiled unoptimized); C++ compile not finished on a machine at load 40 to 75 | `make coverage` |
+| Unit-bench coverage builds | | 3 to 150 s of CPU each | `make coverage` |
 | Mutants | every row killed, at most 2 waived | 68 rows: 63 killed, 5 waived as equivalent (three of them proved) | `make mutants` |
 
 The synthesis margins are the synthesis tool's own estimate of the layout.
@@ -137,15 +138,20 @@ routed, and no timing after layout exists.
   lines, because the four stateful units stay directly under the stage.
 - `make pnr` and `make formal` have not been run; no formal properties are
   written yet.
-- `make coverage` has not yet completed on the whole suite, so there is no
-  merged coverage figure and the cover points have not been counted. In the
-  top-level build six units are verilated once per parameter set, toggle
-  coverage is off and the C++ is split and compiled in parallel, but the
-  stage is still flattened twelve times, because its `STAGE_ID` parameter
-  makes twelve different blocks and the tests read the stateful RAMs by
-  hierarchical name. The test module is compiled without optimization,
-  because the inline tasks of the error and reset tests form one C++
-  function of about 350,000 lines.
+- `make coverage` has not completed on the whole suite, so there is no merged
+  coverage figure, the cover points have not been counted, and no top-level
+  test has run in Verilator with the current build. The unit benches that
+  have run with coverage (`counter`, `csr`, `deparser` and others listed by
+  the run) pass. In the top-level build six units are verilated once per
+  parameter set, toggle coverage is off and the C++ is split and compiled in
+  parallel, but the stage is still flattened twelve times, because its
+  `STAGE_ID` parameter makes twelve different blocks and the tests read the
+  stateful RAMs by hierarchical name. The test module is compiled without
+  optimization, because the inline tasks of the error and reset tests form
+  one C++ function of about 350,000 lines.
+- After an interrupted top-level Verilator build its folder must be removed:
+  on a second call the hierarchical build finds its verilation up to date and
+  looks for a make file that was never written.
 - The tasks of `top_errors` and `top_reset_traffic` are not kept out of line
   for Verilator: with the out-of-line mark the team's simulator fell back to
   a much slower mode on `top_errors`, and Verilator refuses a `force` inside
