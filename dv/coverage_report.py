@@ -40,9 +40,13 @@ def read_exclusions(path):
                 continue
             parts = text.split(None, 2)
             if len(parts) < 3 or not re.fullmatch(r"\d+(-\d+)?", parts[1]):
-                sys.exit(f"coverage: {path}:{number}: expected FILE LINE[-LINE] REASON")
+                sys.exit(f"coverage: {path}:{number}: expected FILE LINE[-LINE] [branch=ARM] REASON")
             first, _, last = parts[1].partition("-")
-            exclusions.append([parts[0], int(first), int(last or first), parts[2], 0])
+            arm, reason = None, parts[2]
+            if reason.startswith("branch="):
+                arm, _, reason = reason.partition(" ")
+                arm = arm[len("branch="):]
+            exclusions.append([parts[0], int(first), int(last or first), reason, 0, arm])
     return exclusions
 
 
@@ -101,8 +105,10 @@ def main():
     for slot, counts in ((0, line_counts), (2, branch_counts)):
         for key, count in sorted(counts.items()):
             file_name, line = key[0], key[1]
+            arm = key[3] if slot == 2 else None
             rule = next((r for r in exclusions
-                         if fnmatch.fnmatch(file_name, r[0]) and r[1] <= line <= r[2]), None)
+                         if fnmatch.fnmatch(file_name, r[0]) and r[1] <= line <= r[2]
+                         and (r[5] is None or r[5] == arm)), None)
             if rule:
                 rule[4] += 1
                 excluded += 1
