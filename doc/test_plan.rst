@@ -204,9 +204,10 @@ and in total. It fails if either total is below 90 %, if a cover point of
 this section is never hit or is missing from the data, or if a test fails
 that is not listed in ``dv/known_failing.txt`` or
 ``dv/vl_known_failing.txt``. The simulation models of the RAM macros are left
-out of the figures. Every exclusion is a line range in
-``dv/coverage_exclusions.txt`` with its reason, and only code that no legal
-stimulus reaches is excluded. A line or branch point counts as hit when any
+out of the figures. Every exclusion is a line range, or one branch arm on it,
+in ``dv/coverage_exclusions.txt`` with its reason, and only code that no legal
+stimulus reaches is excluded. An excluded point that a test hits fails the
+report. A line or branch point counts as hit when any
 instance in any test hit it.
 
 The cover points are concurrent ``cover property`` statements in
