@@ -140,9 +140,10 @@ routed, and no timing after layout exists.
   written yet.
 - `make coverage` has not completed on the whole suite, so there is no merged
   coverage figure, the cover points have not been counted, and no top-level
-  test has run in Verilator with the current build. The unit benches that
-  have run with coverage (`counter`, `csr`, `deparser` and others listed by
-  the run) pass. In the top-level build six units are verilated once per
+  test has run in Verilator with the current build. Of the unit benches,
+  `counter`, `csr`, `deparser` and `digest` (both seeds each) have run with
+  coverage and pass; over those eight runs the csr, deparser and digest units
+  and `pzl_counter.sv` reach every line and branch, with one excluded arm. In the top-level build six units are verilated once per
   parameter set, toggle coverage is off and the C++ is split and compiled in
   parallel, but the stage is still flattened twelve times, because its
   `STAGE_ID` parameter makes twelve different blocks and the tests read the
