@@ -55,10 +55,11 @@ header `sw/pzl_regs.h`.
 ## Running
 
 ```
-make lint elab test mutants
+make lint elab test coverage mutants
 ```
 
-This is the test command, and `.ci/run` calls it. `make lint` runs Verilator
+This is the test command, and `.ci/run` calls it target by target and prints
+the time of each. `make lint` runs Verilator
 (`-Wall`) and slang on the simulation build and on the synthesis build, in
 which the RAM wrappers use the ASAP7 macros; the waivers and their reasons are
 in `rtl/lint_waivers.vlt`. `make elab` checks that the design elaborates
@@ -72,9 +73,16 @@ stage 1, at the ASAP7 slow corner, and proves each netlist equal to its RTL.
 `make synth-unit U=module` does the same for one module alone.
 `make boundary-timing` joins the netlists of stage 0 and stage 1, and of two
 copies of stage 1, at the stage bus and times each pair as one design.
-`make vl-test` runs the tests in Verilator from one build per file list, and
-`make coverage` does the same with line, branch and toggle coverage of
-`rtl/`. `make help` lists all targets. The commands of the simulator, synthesis, router and equivalence
+`make vl-test` runs the same tests in Verilator from one build per file list.
+In the top-level build the ternary block, VLIW unit, exact table, action fetch,
+gateway and parser engine are verilated once per parameter set as hierarchical
+blocks, and the C++ is compiled in parallel. `make coverage` runs every test
+in Verilator with line and branch coverage of `rtl/` (the RAM macro models
+excluded) and the cover points of the test plan, merges the runs and fails
+below 90 % of lines or branches, on a cover point never hit, or on a failed
+test. The exclusions and their reasons are in `dv/coverage_exclusions.txt`,
+and tests that fail in Verilator only are listed in `dv/vl_known_failing.txt`.
+`make help` lists all targets. The commands of the simulator, synthesis, router and equivalence
 checker are in `tools/` (see `tools/README.rst`).
 
 ## Measured results
@@ -96,9 +104,10 @@ checker are in `tools/` (see `tools/README.rst`).
 | SALU alone at 2.778 ns, slow corner | met | met with 20 ps; 983 ps to spare in a build for speed; 14,888 cells, 1,475 registers; netlist proved equal to the RTL | `make synth-unit U=pzl_salu` |
 | Meters alone | met | met with 21 ps; 9,913 cells, 2,214 registers; proved equal | `make synth-unit U=pzl_meter` |
 | Counters alone | met | met with 24 ps; 1,807 ps to spare in a build for speed; 8,046 cells, 724 registers; proved equal | `make synth-unit U=pzl_counter` |
-| Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
-| Verilation of the top-level testbench | | 353 s with optimization, one build for every top-level test | `make vl-test` |
-| Mutants | every row killed, at most 2 waived | 65 rows; the last run, on the 68 rows before M26, M51 and M52 left, killed 63 and waived 5 as equivalent (three of them proved); not run since | `make mutants` |
+| Coverage of `rtl/`, every test merged | 90 % of lines and of branches, every cover point hit | not measured: the top-level coverage build had not finished compiling; unit benches only so far (see Known issues) | `make coverage` |
+| Top-level coverage build | whole CI run within 30 minutes | verilation 215 s of CPU, 202 MB of C++ in 588 files, largest file 26.5 MB (test module, compiled unoptimized); C++ compile not finished on a machine at load 40 to 75 | `make coverage` |
+| Unit-bench coverage builds | | 3 to 150 s of CPU each | `make coverage` |
+| Mutants | every row killed, at most 2 waived | 68 rows: 63 killed, 5 waived as equivalent (three of them proved) | `make mutants` |
 
 The synthesis margins are the synthesis tool's own estimate of the layout.
 `make synth` runs its units one at a time, because the stage and the top each
@@ -148,15 +157,21 @@ design has not been placed and routed, and no timing after layout exists.
   lines, because the four stateful units stay directly under the stage.
 - `make pnr` and `make formal` have not been run; no formal properties are
   written yet.
-- The top-level tests run in CI in the team's simulator only. In Verilator
-  the top-level testbench verilates in about 6 minutes, but one C++ file of
-  the test module takes over 30 minutes to compile on one core, and the
-  design alone is about 300 MB of C++ because all 12 stages are flattened.
-  Only `top_short`, `top_l2l3`, `top_deep_parse` and `top_parse_errors` have
-  run in Verilator (all pass); the others have not. The coverage run of the
-  whole suite misses its 30 minutes after two attempts (unoptimized
-  verilation first, then optimized verilation with test tasks out of line);
-  toggle coverage triples the generated code.
+- `make coverage` has not completed on the whole suite, so there is no merged
+  coverage figure, the cover points have not been counted, and no top-level
+  test has run in Verilator with the current build. Of the unit benches,
+  `counter`, `csr`, `deparser` and `digest` (both seeds each) have run with
+  coverage and pass; over those eight runs the csr, deparser and digest units
+  and `pzl_counter.sv` reach every line and branch, with one excluded arm. In the top-level build six units are verilated once per
+  parameter set, toggle coverage is off and the C++ is split and compiled in
+  parallel, but the stage is still flattened twelve times, because its
+  `STAGE_ID` parameter makes twelve different blocks and the tests read the
+  stateful RAMs by hierarchical name. The test module is compiled without
+  optimization, because the inline tasks of the error and reset tests form
+  one C++ function of about 350,000 lines.
+- After an interrupted top-level Verilator build its folder must be removed:
+  on a second call the hierarchical build finds its verilation up to date and
+  looks for a make file that was never written.
 - The tasks of `top_errors` and `top_reset_traffic` are not kept out of line
   for Verilator: with the out-of-line mark the team's simulator fell back to
   a much slower mode on `top_errors`, and Verilator refuses a `force` inside
