@@ -42,10 +42,12 @@ EQUIV_LIBS = $(subst $(space),$(comma)$(space),$(strip $(foreach l,$(SYNTH_LIBS)
 EQUIV_JOB = sed -e "s|@TOP@|$(2)|g" -e "s|@LIBS@|$(EQUIV_LIBS)|" $(TOOLS_DIR)equiv_job.yaml.in > $(4)/equiv.yaml
 EQUIV_RUN = cd $(4) && $(EQUIV_TOOL) --config equiv.yaml
 
-# layout through the stock flow, the router standing in for OpenROAD
-PNR_RUN = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PZL_ROOT=$(CURDIR) DESIGN_NAME=$(PNR_TOP) \
+# layout of one unit through the stock flow, the router standing in for
+# OpenROAD: unit, netlist, flow folder
+PNR_CORES ?= 4
+PNR_RUN = $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PZL_ROOT=$(CURDIR) PNR_UNIT=$(1) \
   OPENROAD_EXE=$(shell command -v $(PNR_TOOL)) \
-  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/$(PNR_TOP)/out/$(PNR_TOP).v NUM_CORES=$(NPROC)
+  SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(PNR_CORES)
 
 TOOL_VERSIONS = $(SIM_TOOL) --version; $(SYNTH_TOOL) --version; $(PNR_TOOL) -version; $(EQUIV_TOOL) --version
