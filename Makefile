@@ -11,10 +11,10 @@ SDC := syn/pzl.sdc
 TEST_TIMEOUT ?= 1800
 MACRO_MODELS := $(shell grep -v '^//' rtl/mem/macro_models.f)
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
+RTL_FILES := $(shell grep -Ev '^(//|$$)' $(TOP_F))
 
 # units synthesized on their own, then the rest of the top around them
 SYNTH_UNITS := pzl_stage pzl_parser_engine pzl_parser_config
-PNR_TOP ?= pzl_stage
 
 include tools/tools.mk
 include dv/tests.mk
@@ -41,7 +41,8 @@ help:
 	@echo "make coverage   every test in Verilator with line, branch and toggle coverage"
 	@echo "make vl-test    every test in Verilator without coverage"
 	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest, with equivalence checks"
-	@echo "make pnr        layout of $(PNR_TOP) in the stock OpenROAD flow (after synth)"
+	@echo "make pnr        layout of every unit in syn/units, with equivalence checks and the report"
+	@echo "make pnr-UNIT   layout of one unit"
 	@echo "make formal     SymbiYosys jobs in formal/"
 	@echo "make mutants    mutation run over the mutant table in dv/mutants"
 	@echo "make clean      remove $(BUILD)/"
@@ -97,7 +98,7 @@ synth: $(foreach unit,$(SYNTH_ORDER),.WAIT $(BUILD)/synth/$(unit)/equiv.done)
 
 # unit, black boxes
 define synth_rules
-$(BUILD)/synth/$(1)/out/$(1).v: | synth-inputs
+$(BUILD)/synth/$(1)/out/$(1).v: $(RTL_FILES) $(SDC) | synth-inputs
 	@mkdir -p $$(@D)
 	$$(call SYNTH_REF,$(1),$(1),$(2),$(BUILD)/synth/$(1))
 	$$(call SYNTH_RUN,$(1),$(1),$(2),$(BUILD)/synth/$(1)) 2>&1 | tee $(BUILD)/synth/$(1)/synth.log
@@ -115,7 +116,7 @@ $(eval $(call synth_rules,$(TOP),$(SYNTH_UNITS)))
 # stage 0 does not have, so the stage is built a second time as stage 1
 STAGE_VARIANT := $(BUILD)/synth/pzl_stage_id1
 
-$(STAGE_VARIANT)/out/pzl_stage.v: | synth-inputs
+$(STAGE_VARIANT)/out/pzl_stage.v: $(RTL_FILES) $(SDC) | synth-inputs
 	@mkdir -p $(@D)
 	$(call SYNTH_REF,pzl_stage,pzl_stage,,$(STAGE_VARIANT),STAGE_ID=1)
 	$(call SYNTH_RUN,pzl_stage,pzl_stage,,$(STAGE_VARIANT),STAGE_ID=1) 2>&1 | tee $(STAGE_VARIANT)/synth.log
@@ -131,13 +132,43 @@ synth-inputs:
 	@for f in $(SYNTH_LIBS) $(SDC) $$(grep -Ev '^(//|$$)' $(TOP_F)); do \
 	  test -f $$f || { echo "synth: missing input $$f"; exit 1; }; done
 
-# layout of one unit from its netlist
+# layout, unit by unit, each from its own netlist at the sizes of syn/units
 
-pnr:
-	@test -f $(BUILD)/synth/$(PNR_TOP)/out/$(PNR_TOP).v || { echo "pnr: no netlist of $(PNR_TOP), run make synth first"; exit 1; }
+PNR_UNITS := $(basename $(notdir $(wildcard syn/units/*.mk)))
+pnr_params = $(shell sed -n 's/^PZL_PARAMS *= *//p' syn/units/$(1).mk)
+PNR_FLOW_OUT = flow/results/asap7/$(1)/base/6_final.v
+
+pnr: $(foreach unit,$(PNR_UNITS),.WAIT $(BUILD)/pnr/$(unit)/equiv.done)
+	python3 syn/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
+
+define pnr_rules
+.PHONY: pnr-$(1)
+pnr-$(1): $(BUILD)/pnr/$(1)/equiv.done
+	python3 syn/pnr_report.py $(BUILD)/pnr $(1)
+
+$(BUILD)/pnr/$(1)/synth/out/$(1).v: $(RTL_FILES) $(SDC) syn/units/$(1).mk | synth-inputs
+	@mkdir -p $$(@D)
+	$$(call SYNTH_RUN,$(1),$(1),,$(BUILD)/pnr/$(1)/synth,$(call pnr_params,$(1))) 2>&1 | tee $(BUILD)/pnr/$(1)/synth/synth.log
+
+$(BUILD)/pnr/$(1)/$(call PNR_FLOW_OUT,$(1)): $(BUILD)/pnr/$(1)/synth/out/$(1).v syn/config.mk syn/units/$(1).mk syn/pnr_final.tcl
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: the OpenROAD flow is not found (FLOW_HOME)"; exit 1; }
-	@mkdir -p $(BUILD)/pnr
-	$(PNR_RUN)
+	rm -rf $(BUILD)/pnr/$(1)/flow
+	@mkdir -p $(BUILD)/pnr/$(1)/flow
+	$$(call PNR_RUN,$(1),$$<,$(BUILD)/pnr/$(1)/flow) 2>&1 | tee $(BUILD)/pnr/$(1)/flow/flow.log
+
+# the routed netlist against the rtl, in a folder of its own
+$(BUILD)/pnr/$(1)/equiv.done: $(BUILD)/pnr/$(1)/$(call PNR_FLOW_OUT,$(1))
+	rm -rf $(BUILD)/pnr/$(1)/equiv $$@
+	@mkdir -p $(BUILD)/pnr/$(1)/equiv/out
+	$$(call SYNTH_REF,$(1),$(1),,$(BUILD)/pnr/$(1)/equiv,$(call pnr_params,$(1)))
+	cp $$< $(BUILD)/pnr/$(1)/equiv/out/$(1).v
+	cp -r $(BUILD)/pnr/$(1)/synth/out/stages $(BUILD)/pnr/$(1)/equiv/out/stages
+	$$(call EQUIV_JOB,$(1),$(1),,$(BUILD)/pnr/$(1)/equiv)
+	$$(call EQUIV_RUN,$(1),$(1),,$(BUILD)/pnr/$(1)/equiv)
+	touch $$@
+endef
+
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
 
 # formal proofs and mutants
 

@@ -1,11 +1,13 @@
 export PLATFORM = asap7
-export DESIGN_NICKNAME = pzl
-export DESIGN_NAME ?= pzl_stage
 export PZL_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export VERILOG_FILES = $(PZL_ROOT)/rtl/top/pzl_top.sv
+# one unit per run, its netlist from synthesis
+export PNR_UNIT ?= pzl_gateway
+include $(PZL_ROOT)/syn/units/$(PNR_UNIT).mk
+export DESIGN_NICKNAME = $(PNR_UNIT)
 export SDC_FILE = $(PZL_ROOT)/syn/pzl.sdc
 
+# slow corner for the build, both corners for the reports
 export CORNER = WC
 export CORNERS = WC BC
 
@@ -14,8 +16,15 @@ export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef
 export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# per-corner slack, routing and drc figures for the report script
+export POST_FINAL_REPORT_TCL = $(PZL_ROOT)/syn/pnr_final.tcl
+
+# Pins take every track, because each unit carries the 4,096-bit PHV at its
+# ports and every second track leaves too few positions on a small die.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+"""Print the layout figures of each unit from the flow's reports.
+
+Usage: pnr_report.py BUILD_PNR_DIR UNIT...
+
+Exits 1 when a report is missing or a line is not understood, and when a unit
+has negative slack, an unrouted net, a routing DRC violation or no equivalence
+proof.
+"""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+NUMBER = r"(-?\d+(?:\.\d+)?)"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text().splitlines()
+
+
+def parse_final(path):
+    figures = {}
+    corner = None
+    slacks = []
+    for line in read(path):
+        text = line.strip()
+        if not text or set(text) == {"-"} or text.startswith("Group"):
+            continue
+        if text.startswith("design "):
+            continue
+        match = re.fullmatch(r"corner (\w+)", text)
+        if match:
+            corner = match.group(1)
+            slacks = []
+            continue
+        match = re.fullmatch(r"\S+\s+" + NUMBER, text)
+        if match and corner and not re.match(r"(signal_nets|unrouted_nets|cells|macros|area) ", text):
+            slacks.append(float(match.group(1)))
+            # setup first, then hold, one path group each
+            if len(slacks) == 1:
+                figures[f"setup_{corner}"] = slacks[0]
+            elif len(slacks) == 2:
+                figures[f"hold_{corner}"] = slacks[1]
+            else:
+                raise ReportError(f"{path}: more than one path group in corner {corner}: {text}")
+            continue
+        match = re.fullmatch(r"(signal_nets|unrouted_nets|cells|macros|area) " + NUMBER, text)
+        if match:
+            figures[match.group(1)] = float(match.group(2))
+            continue
+        raise ReportError(f"{path}: line not understood: {text}")
+    for key in [f"{kind}_{c}" for c in CORNERS for kind in ("setup", "hold")] + [
+        "unrouted_nets",
+        "cells",
+        "macros",
+        "area",
+    ]:
+        if key not in figures:
+            raise ReportError(f"{path}: no {key}")
+    return figures
+
+
+def count_drc(path):
+    count = 0
+    for line in read(path):
+        if line.startswith("violation type:"):
+            count += 1
+    return count
+
+
+def check_route_log(path):
+    # the last count the router printed must agree with the drc report
+    last = None
+    for line in read(path):
+        match = re.search(r"Number of violations = (\d+)", line)
+        if match:
+            last = int(match.group(1))
+    if last is None:
+        raise ReportError(f"{path}: no violation count")
+    return last
+
+
+def unit_figures(root, unit):
+    base = root / unit / "flow"
+    reports = base / "reports" / "asap7" / unit / "base"
+    figures = parse_final(reports / "pzl_final.rpt")
+    figures["drc"] = count_drc(reports / "5_route_drc.rpt")
+    logged = check_route_log(base / "logs" / "asap7" / unit / "base" / "5_2_route.log")
+    if logged != figures["drc"]:
+        raise ReportError(f"{unit}: router log counts {logged} violations, report {figures['drc']}")
+    netlist = base / "results" / "asap7" / unit / "base" / "6_final.v"
+    proof = root / unit / "equiv.done"
+    figures["equiv"] = (
+        proof.is_file() and netlist.is_file() and proof.stat().st_mtime >= netlist.stat().st_mtime
+    )
+    return figures
+
+
+def main():
+    if len(sys.argv) < 3:
+        print(__doc__.strip())
+        return 2
+    root = Path(sys.argv[1])
+    failed = False
+    header = (
+        f"{'unit':<18} {'cells':>7} {'area um2':>9} {'setup WC':>9} {'hold WC':>8} "
+        f"{'setup BC':>9} {'hold BC':>8} {'unrouted':>8} {'drc':>5}  equivalence"
+    )
+    print(header)
+    for unit in sys.argv[2:]:
+        try:
+            f = unit_figures(root, unit)
+        except ReportError as error:
+            print(f"{unit:<18} error: {error}")
+            failed = True
+            continue
+        print(
+            f"{unit:<18} {int(f['cells']):>7} {f['area']:>9.1f} {f['setup_WC']:>9.1f} "
+            f"{f['hold_WC']:>8.1f} {f['setup_BC']:>9.1f} {f['hold_BC']:>8.1f} "
+            f"{int(f['unrouted_nets']):>8} {f['drc']:>5}  {'proved' if f['equiv'] else 'not proved'}"
+        )
+        slacks = [f[f"{kind}_{c}"] for c in CORNERS for kind in ("setup", "hold")]
+        if min(slacks) < 0 or f["unrouted_nets"] or f["drc"] or not f["equiv"]:
+            failed = True
+    print("slack in ps; pnr " + ("failed" if failed else "passed"))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
