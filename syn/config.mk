@@ -22,9 +22,15 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
+# hold repair after the clock tree, with room for more buffers
+export POST_CTS_TCL = $(PZL_ROOT)/syn/pnr_hold.tcl
+
 # per-corner slack, routing and drc figures for the report script
 export POST_FINAL_REPORT_TCL = $(PZL_ROOT)/syn/pnr_final.tcl
 
-# Pins take every track, because each unit carries the 4,096-bit PHV at its
-# ports and every second track leaves too few positions on a small die.
+# Pins take every track of two layers each way, because each unit carries the
+# 4,096-bit PHV at its ports and the flow's one layer at every second track
+# leaves too few positions on a small die.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
