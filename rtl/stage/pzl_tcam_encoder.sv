@@ -6,7 +6,7 @@ module pzl_tcam_encoder #(
     input logic i_clk,
     input logic i_rst_n,
 
-    // first clock, registered match vector
+    // first clock, match vector
     input logic [ENTRIES-1:0] i_match,
 
     // second clock, lowest matching index

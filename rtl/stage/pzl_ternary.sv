@@ -2,7 +2,9 @@ module pzl_ternary
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
   import pzl_cfg_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TERN_ENTRIES
+) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic                                  i_look,
@@ -22,10 +24,16 @@ module pzl_ternary
     output logic         [$bits(tern_pair_t)-1:0] o_ctrl_rdata
 );
 
-  localparam int unsigned ROW_W = $clog2(TERN_PAIRS);
+  localparam int unsigned PAIRS = ENTRIES / 2;
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned ROW_W = $clog2(PAIRS);
+
+  // groups of 16 in the encoder, halves in a block cut down for layout
+  localparam int unsigned ENC_GROUP = (ENTRIES >= 32) ? 16 : ENTRIES / 2;
   localparam int unsigned PAIR_W = $bits(tern_pair_t);
   localparam int unsigned ENTRY_W = $bits(tern_entry_t);
   localparam int unsigned HALF_W = 2 * TERN_W;
+  localparam int unsigned TERN_PARTS = 4;
 
   // positions after the compare clock
   localparam int unsigned POS_ENC = 3;
@@ -36,12 +44,12 @@ module pzl_ternary
 
   // what a slot does after the compare clock
   typedef struct packed {
-    logic                  look;
-    logic                  read;
-    logic                  write;
-    logic                  pair;
-    logic [TERN_IDX_W-1:0] row;
-    fields_t               fields;
+    logic             look;
+    logic             read;
+    logic             write;
+    logic             pair;
+    logic [IDX_W-1:0] row;
+    fields_t          fields;
   } step_t;
 
   // value and mask of one or two entries as read, with the entry valid bit
@@ -77,34 +85,34 @@ module pzl_ternary
   endfunction
 
   // access decode, compare clock
-  tern_entry_t                  wentry;
-  tern_pair_t                   wpair;
-  logic                         pair;
-  logic                         store;
-  logic                         load;
-  logic        [TERN_IDX_W-1:0] index;
-  logic        [     ROW_W-1:0] row;
-  logic                         odd;
-  logic        [     ROW_W-1:0] read_row;
-  logic                         even_write;
-  logic                         odd_write;
-  logic        [    TERN_W-1:0] even_value;
-  logic        [    TERN_W-1:0] even_mask;
-  logic                         even_valid;
-  logic        [    TERN_W-1:0] odd_value;
-  logic        [    TERN_W-1:0] odd_mask;
-  logic                         odd_valid;
-  logic                         wvalid;
+  tern_entry_t              wentry;
+  tern_pair_t               wpair;
+  logic                     pair;
+  logic                     store;
+  logic                     load;
+  logic        [ IDX_W-1:0] index;
+  logic        [ ROW_W-1:0] row;
+  logic                     odd;
+  logic        [ ROW_W-1:0] read_row;
+  logic                     even_write;
+  logic                     odd_write;
+  logic        [TERN_W-1:0] even_value;
+  logic        [TERN_W-1:0] even_mask;
+  logic                     even_valid;
+  logic        [TERN_W-1:0] odd_value;
+  logic        [TERN_W-1:0] odd_mask;
+  logic                     odd_valid;
+  logic                     wvalid;
 
   assign wentry = tern_entry_t'(i_ctrl_wdata[ENTRY_W-1:0]);
   assign wpair = tern_pair_t'(i_ctrl_wdata);
   assign pair = i_ctrl && i_ctrl_pair;
   assign store = (i_ctrl && (i_ctrl_write || i_ctrl_clear)) || i_init;
   assign load = i_ctrl && i_ctrl_write;
-  assign index = i_init ? i_init_row : i_ctrl_idx;
-  assign row = pair ? index[ROW_W-1:0] : index[TERN_IDX_W-1:1];
+  assign index = i_init ? i_init_row[IDX_W-1:0] : i_ctrl_idx[IDX_W-1:0];
+  assign row = pair ? index[ROW_W-1:0] : index[IDX_W-1:1];
   assign odd = index[0];
-  assign read_row = i_ctrl_pair ? i_ctrl_idx[ROW_W-1:0] : i_ctrl_idx[TERN_IDX_W-1:1];
+  assign read_row = i_ctrl_pair ? i_ctrl_idx[ROW_W-1:0] : i_ctrl_idx[IDX_W-1:1];
   assign even_write = store && (pair || !odd);
   assign odd_write = store && (pair || odd);
   assign wvalid = pair ? wpair.act.valid : wentry.act.valid;
@@ -128,22 +136,23 @@ module pzl_ternary
   end
 
   // compare against the low half, odd entries against the high half when chained
-  logic [    TERN_W-1:0] key_low;
-  logic [    TERN_W-1:0] key_odd;
-  logic [TERN_PAIRS-1:0] even_match;
-  logic [TERN_PAIRS-1:0] odd_match;
-  logic [    TERN_W-1:0] even_read_value;
-  logic [    TERN_W-1:0] even_read_mask;
-  logic                  even_read_valid;
-  logic [    TERN_W-1:0] odd_read_value;
-  logic [    TERN_W-1:0] odd_read_mask;
-  logic                  odd_read_valid;
+  logic [TERN_W-1:0]                 key_low;
+  logic [TERN_W-1:0]                 key_odd;
+  logic [ PAIRS-1:0][TERN_PARTS-1:0] even_match;
+  logic [ PAIRS-1:0][TERN_PARTS-1:0] odd_match;
+  logic [TERN_W-1:0]                 even_read_value;
+  logic [TERN_W-1:0]                 even_read_mask;
+  logic                              even_read_valid;
+  logic [TERN_W-1:0]                 odd_read_value;
+  logic [TERN_W-1:0]                 odd_read_mask;
+  logic                              odd_read_valid;
 
   assign key_low = i_key[TERN_W-1:0];
   assign key_odd = i_chained ? i_key[TERN_KEY_W-1:TERN_W] : key_low;
 
   pzl_tcam_bank #(
-      .ROWS(TERN_PAIRS)
+      .ROWS (PAIRS),
+      .PARTS(TERN_PARTS)
   ) u_even (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -161,7 +170,8 @@ module pzl_ternary
   );
 
   pzl_tcam_bank #(
-      .ROWS(TERN_PAIRS)
+      .ROWS (PAIRS),
+      .PARTS(TERN_PARTS)
   ) u_odd (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -178,32 +188,40 @@ module pzl_ternary
       .o_read_valid (odd_read_valid)
   );
 
-  // match vector, a chained pair at its even index
-  logic [TERN_ENTRIES-1:0] match;
-  logic [TERN_ENTRIES-1:0] match_r;
+  // part matches registered, then the match vector, a chained pair at its even index
+  logic [  PAIRS-1:0][TERN_PARTS-1:0] even_match_r;
+  logic [  PAIRS-1:0][TERN_PARTS-1:0] odd_match_r;
+  logic                               chained_r;
+  logic [ENTRIES-1:0]                 match_m3;
+
+  always_ff @(posedge i_clk) begin
+    even_match_r <= even_match;
+    odd_match_r  <= odd_match;
+    chained_r    <= i_chained;
+  end
 
   always_comb begin
-    for (int p = 0; p < TERN_PAIRS; p++) begin
-      match[2*p]   = i_chained ? (even_match[p] && odd_match[p]) : even_match[p];
-      match[2*p+1] = !i_chained && odd_match[p];
+    for (int p = 0; p < PAIRS; p++) begin
+      logic even_all;
+      logic odd_all;
+      even_all        = &even_match_r[p];
+      odd_all         = &odd_match_r[p];
+      match_m3[2*p]   = chained_r ? (even_all && odd_all) : even_all;
+      match_m3[2*p+1] = !chained_r && odd_all;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    match_r <= match;
-  end
-
   // priority encoder, positions 3 and 4
-  logic                  enc_hit;
-  logic [TERN_IDX_W-1:0] enc_index;
+  logic             enc_hit;
+  logic [IDX_W-1:0] enc_index;
 
   pzl_tcam_encoder #(
-      .ENTRIES(TERN_ENTRIES),
-      .GROUP  (16)
+      .ENTRIES(ENTRIES),
+      .GROUP  (ENC_GROUP)
   ) u_encoder (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_match(match_r),
+      .i_match(match_m3),
       .o_hit  (enc_hit),
       .o_index(enc_index)
   );
@@ -290,30 +308,30 @@ module pzl_ternary
   // a shared row moves that entry to the other row.
   localparam logic [1:0] MAP_APART = 2'b10;
 
-  step_t                         step_m4;
-  logic    [TERN_IDX_W-1:0]      entry;
-  logic    [     ROW_W-1:0]      entry_pair;
-  logic    [           1:0]      map;
-  logic                          read_en;
-  logic    [TERN_IDX_W-1:0]      read_addr;
-  logic    [     ROW_W-1:0]      write_pair;
-  logic                          write_odd;
-  logic    [           1:0]      write_map;
-  logic    [TERN_IDX_W-1:0]      write_addr;
-  logic    [           1:0]      map_nxt;
-  logic    [TERN_PAIRS-1:0][1:0] map_r;
-  fields_t                       ram_rdata;
-  logic                          hit_r;
+  step_t                    step_m4;
+  logic    [IDX_W-1:0]      entry;
+  logic    [ROW_W-1:0]      entry_pair;
+  logic    [      1:0]      map;
+  logic                     read_en;
+  logic    [IDX_W-1:0]      read_addr;
+  logic    [ROW_W-1:0]      write_pair;
+  logic                     write_odd;
+  logic    [      1:0]      write_map;
+  logic    [IDX_W-1:0]      write_addr;
+  logic    [      1:0]      map_nxt;
+  logic    [PAIRS-1:0][1:0] map_r;
+  fields_t                  ram_rdata;
+  logic                     hit_r;
 
   assign step_m4    = step_r[POS_RAM];
   assign entry      = step_m4.look ? enc_index : step_m4.row;
-  assign entry_pair = entry[TERN_IDX_W-1:1];
+  assign entry_pair = entry[IDX_W-1:1];
   assign map        = map_r[entry_pair];
   assign read_en    = step_m4.look || step_m4.read;
   assign read_addr  = {entry_pair, map[entry[0]]};
 
   // writes come from control slots only, so they skip the encoder
-  assign write_pair = step_m4.row[TERN_IDX_W-1:1];
+  assign write_pair = step_m4.row[IDX_W-1:1];
   assign write_odd  = step_m4.row[0];
   assign write_map  = map_r[write_pair];
 
@@ -331,7 +349,7 @@ module pzl_ternary
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      map_r <= {TERN_PAIRS{MAP_APART}};
+      map_r <= {PAIRS{MAP_APART}};
       hit_r <= 1'b0;
     end else begin
       if (step_m4.write) begin
@@ -343,7 +361,7 @@ module pzl_ternary
 
   pzl_ram_1r1w #(
       .WIDTH(TERN_ACT_W),
-      .DEPTH(TERN_ENTRIES)
+      .DEPTH(ENTRIES)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (read_en),
@@ -381,7 +399,7 @@ module pzl_ternary
   ) && (!i_ctrl_clear || i_ctrl_read)))
   else $error("pzl_ternary: control slot with no single operation");
   a_pair_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair |-> (32'(i_ctrl_idx) < TERN_PAIRS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair |-> (32'(i_ctrl_idx) < PAIRS))
   else $error("pzl_ternary: pair %0d out of range", i_ctrl_idx);
   a_key_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_look |-> !$isunknown(
@@ -393,10 +411,10 @@ module pzl_ternary
   else $error("pzl_ternary: lookup and action write from one slot");
 
   // the row read holds the fields last written to the entry
-  fields_t                    shadow_r    [TERN_ENTRIES];
-  logic    [TERN_ENTRIES-1:0] written_r;
-  logic                       expect_en_r;
-  fields_t                    expect_r;
+  fields_t               shadow_r    [ENTRIES];
+  logic    [ENTRIES-1:0] written_r;
+  logic                  expect_en_r;
+  fields_t               expect_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
