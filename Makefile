@@ -31,7 +31,7 @@ MACRO_BUILD = +define+PZL_RAM_MACROS -f rtl/mem/macro_models.f
 
 LINT_JOBS := lint-verilator-sim lint-verilator-macro lint-slang-sim lint-slang-macro
 
-.PHONY: help lint $(LINT_JOBS) elab test run-one synth pnr mutants coverage formal clean
+.PHONY: help lint $(LINT_JOBS) elab test run-one synth pnr gate mutants coverage formal clean
 
 help:
 	@echo "make lint       lint both builds (simulation and macro) of $(TOP_F)"
@@ -41,8 +41,10 @@ help:
 	@echo "make coverage   every test in Verilator with line, branch and toggle coverage"
 	@echo "make vl-test    every test in Verilator without coverage"
 	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest, with equivalence checks"
+	@echo "make synth-unit U=module   synthesis of one unit alone"
 	@echo "make pnr        layout of every unit in syn/units, with equivalence checks and the report"
 	@echo "make pnr-UNIT   layout of one unit"
+	@echo "make gate       control unit bench on its routed netlist"
 	@echo "make formal     SymbiYosys jobs in formal/"
 	@echo "make mutants    mutation run over the mutant table in dv/mutants"
 	@echo "make clean      remove $(BUILD)/"
@@ -126,6 +128,13 @@ $(STAGE_VARIANT)/equiv.done: $(STAGE_VARIANT)/out/pzl_stage.v
 	$(call EQUIV_RUN,pzl_stage,pzl_stage,,$(STAGE_VARIANT))
 	touch $@
 
+# one unit alone at full size, for its timing estimate
+.PHONY: synth-unit
+synth-unit: synth-inputs
+	@test -n "$(U)" || { echo "synth-unit: name the unit, U=module"; exit 1; }
+	@mkdir -p $(BUILD)/synth-unit/$(U)/out
+	$(call SYNTH_RUN,$(U),$(U),,$(BUILD)/synth-unit/$(U)) 2>&1 | tee $(BUILD)/synth-unit/$(U)/synth.log
+
 .PHONY: synth-inputs
 synth-inputs:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set, the ASAP7 libraries are not found"; exit 1; }
@@ -169,6 +178,22 @@ $(BUILD)/pnr/$(1)/equiv.done: $(BUILD)/pnr/$(1)/$(call PNR_FLOW_OUT,$(1))
 endef
 
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
+
+# gate level: the control unit's bench on its routed netlist, from unknown
+# register values, with the kit's cell models and no timing
+
+GATE_UNIT := pzl_csr
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate: $(BUILD)/pnr/$(GATE_UNIT)/equiv.done
+	@mkdir -p $(BUILD)/gate
+	@{ grep -v '^-f' dv/unit/csr/pzl_csr_tb.f | grep -v '_tb.sv$$'; \
+	  printf '%s\n' $(GATE_CELLS) $(BUILD)/pnr/$(GATE_UNIT)/equiv/out/$(GATE_UNIT).v; } > $(BUILD)/gate/netlist.f
+	{ cat $(BUILD)/gate/netlist.f; echo dv/gate/pzl_csr_reset_tb.sv; } > $(BUILD)/gate/reset.f
+	{ cat $(BUILD)/gate/netlist.f; echo dv/unit/csr/pzl_csr_tb.sv; } > $(BUILD)/gate/bench.f
+	$(call SIM_RUN,$(BUILD)/gate/reset.f,pzl_csr_reset_tb,1,-nospecify) 2>&1 | tee $(BUILD)/gate/reset.log
+	$(call SIM_RUN,$(BUILD)/gate/bench.f,pzl_csr_tb,1,-nospecify) 2>&1 | tee $(BUILD)/gate/bench.log
 
 # formal proofs and mutants
 
