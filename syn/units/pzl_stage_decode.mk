@@ -1,5 +1,4 @@
 export DESIGN_NAME = pzl_stage_decode
 
 # about 24,000 pins on 730 um2 of logic, so the pins set the die
-export DIE_AREA = 0 0 160 160
-export CORE_AREA = 2 2 158 158
+export CORE_UTILIZATION = 3
