@@ -68,7 +68,11 @@ core, and ends with a line `N passed, M failed`. Tests listed in
 `dv/known_failing.txt` run and are reported, but do not fail the target.
 `make mutants` runs the mutant table. `make synth` synthesizes the parser
 engine and entry store, the rest of the top, and the stage as stage 0 and as
-stage 1, at the ASAP7 slow corner, and proves each netlist equal to its RTL.
+stage 1, at the ASAP7 slow corner, and proves each netlist equal to its RTL;
+its netlists are rebuilt when an RTL file or the constraints change.
+`make synth-unit U=module` synthesizes one unit alone at full size.
+`make pnr` lays out the units of `syn/units` one by one (see Layout below),
+and `make gate` runs the control unit's routed netlist in the simulator.
 `make vl-test` runs the tests in Verilator from one build per file list, and
 `make coverage` does the same with line, branch and toggle coverage of
 `rtl/`. `make help` lists all targets. The commands of the simulator, synthesis, router and equivalence
@@ -86,7 +90,7 @@ checker are in `tools/` (see `tools/README.rst`).
 | Parse entry commits and emit writes under back-to-back traffic | every packet uses whole entries | 2,259 commits and 750 emit writes over two seeds, 157,531 packets, each equal to the model under whole old or whole new entries | `make test` (`top_parser_rewrite`, `top_parser_rewrite_s2`) |
 | Stage 0 at 2.778 ns, slow corner | met | met with 52 ps by the layout estimate; 1,480,760 cells, 151,945 registers; netlist proved equal to the RTL | `make synth` (stage step) |
 | Stages 1 to 11 (stage built with `STAGE_ID` 1) | met | met with 8 ps; 1,173,811 cells, 156,979 registers; netlist proved equal to the RTL | `make synth` (stage-1 step) |
-| Parser engine | met | met with 8 ps; 279,495 cells; proved equal | `make synth` |
+| Parser engine | met | met with 6 ps; 253,861 cells; the netlist of this RTL is not yet proved equal (the earlier one, 279,495 cells, was) | `make synth-unit U=pzl_parser_engine` |
 | Parser entry store | met | met with 18 ps; 379,457 cells; proved equal | `make synth` |
 | Rest of the top (stages and parser units as black boxes) | met | met with 9 ps; 1,066,520 cells, 153,728 registers; proved equal | `make synth` (top step) |
 | Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
@@ -102,9 +106,68 @@ current RTL, not from one call of `make synth`. The
 stage is built twice because stage 0 has no dependency select at its entry;
 stages 1 to 11 missed by 4.7 ns in the gateway's container-valid read until
 it was rewritten as an indexed read. The units were also synthesized alone:
-SALU met with 16 ps (netlist proved equal to the RTL), ternary block with 1 ps,
-counters with 24 ps and meters with 2 ps. The design has not been placed and
-routed, and no timing after layout exists.
+SALU met with 16 ps (netlist proved equal to the RTL), ternary block with 74 ps
+(`make synth-unit U=pzl_ternary`), counters with 24 ps and meters with 2 ps.
+Synthesis gives spare time to area, so a margin of a few picoseconds is what
+it left after area recovery, not the length of the path alone. By its own
+guess a build for speed would leave about 1.1 ns in the parser engine and
+1.5 ns in the ternary block.
+
+## Layout
+
+`make pnr` lays out each unit named by a file in `syn/units`, one at a time.
+The unit is synthesized at the sizes its file gives, placed and routed by the
+stock OpenROAD flow with `syn/config.mk` and `syn/pzl.sdc`, timed after
+routing at the ASAP7 slow (WC) and fast (BC) corners with the 2.778 ns clock
+and the ports' separate minimum and maximum delays, and its routed netlist is
+proved equal to its RTL. `make pnr-UNIT` runs one unit, and
+`syn/pnr_report.py` prints the figures below from the flow's reports; it fails
+on a missing report, a line it does not understand, negative slack, an
+unrouted net, a routing DRC violation or a missing proof. RAMs are the
+platform's macros. No timing exception is used beyond the SDC's false path
+from the reset port.
+
+| Unit | Size | Cells (synthesis / routed) | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Gateway (`pzl_gateway`) | full | 26,140 / 35,462 | 3,022 | 958 | 72 | 1612 | 8 | 0 | 0 | proved |
+| Control unit (`pzl_csr`) | full | 5,895 / 14,501 | 1,378 | 847 | 64 | 1536 | 6 | 0 | 0 | proved |
+| Ingress (`pzl_ingress`) | full | 17,042 / 41,327 | 4,610 | 1304 | 67 | 1470 | 5 | 0 | 0 | proved |
+| Ternary block (`pzl_ternary`) | 16 of 256 entries | 26,693 / 53,069 | 5,986 | 978 | 66 | 1614 | 5 | 0 | 0 | proved |
+| Stage output merge (`pzl_stage_out`) | full | 15,949 / 70,958 | 7,615 | 1007 | 61 | 1329 | 5 | 0 | 0 | proved |
+
+Cells and area are those of the routed block without fill and tap cells. Most
+of the growth over the synthesized count is hold buffers: the ports' minimum
+delay of 20 ps meets registers whose clock arrives about 90 ps later, so every
+short path from an input needs padding, and hold repair after the clock tree
+may add up to 60 percent more buffers (`syn/pnr_hold.tcl`), or 100 percent in
+the stage output merge, whose registers nearly all load from ports. Pins use every
+track of M4 to M7 because each unit carries the PHV at its ports.
+
+The units below have not been laid out. Their cell counts come from
+`make synth`, `make synth-unit` or the synthesis step of `make pnr`.
+
+| Unit | Cells in synthesis | Reason |
+| --- | --- | --- |
+| Counters (`pzl_counter`) | 8,046 | Detailed routing around the counter macros had not converged after 25 minutes on two cores and was stopped. |
+| Meters, stateful ALU, exact match | 9,321, 9,754, 11,029 | Not started for lack of time. Like the counters, each holds RAM macros. |
+| VLIW action unit | not measured | Needs a parameter for a reduced slot set, which it does not have yet. |
+| Parser engine | 253,861 | Needs a reduced-size parameter (entries or extractions), not added yet. |
+| Parse entry store (`pzl_parser_config`) | 379,457 | Needs a parameter for fewer entries, not added yet. |
+| Deparser | 603,331 | Needs a reduced-size parameter, not added yet. |
+| Digest | 70,731 | Needs a reduced-size parameter (types or fields), not added yet. |
+
+The whole block has not been simulated at gate level. Its synthesized
+netlists add up to about 18 million cells (stage 0 and eleven stages of about
+1.2 million each, eight parser engines and the entry store, and the rest of
+the top at about 1.1 million), far beyond what the simulator runs here in the
+time a test allows. `make gate` runs the largest part checked so far, the
+routed netlist of the control unit, with the kit's cell models, no timing and
+every register unknown at the start: its unit bench passes (2,276 checks, 0
+errors), and a reset bench finds every control output known (AXI4-Lite
+ready, valid and response handshakes, the interrupt, ring valid, enable,
+init done and the control request valid) in each of the 200 clocks after
+reset.
+
 
 ## Known issues
 
@@ -120,15 +183,18 @@ routed, and no timing after layout exists.
   merge logic and the next stage's entry decode is unregistered too, so the
   stage-to-stage path is checked only as the sum of two budgets. Several
   margins are 6 to 18 ps.
-- The synthesis rule's netlist does not depend on the RTL files, so after an
-  RTL change `make synth` needs a new `BUILD` folder (or the old one removed).
 - The SALU's one-clock loop holds, besides one add or compare and the select,
   the cell extract shifter and the merge of the new cell into its row. It
   meets the clock in synthesis, with little margin.
 - `rtl/stage/pzl_stage.sv` is still the largest stage file, at about 540
   lines, because the four stateful units stay directly under the stage.
-- `make pnr` and `make formal` have not been run; no formal properties are
-  written yet.
+- `make formal` has not been run; no formal properties are written yet.
+- Not every unit is laid out (see Layout), and the whole block has not been
+  simulated at gate level.
+- The parser engine still meets the clock in synthesis by 6 ps, now on the
+  lookahead compare, after one attempt (8 ps before the extraction sums
+  moved into the step clock). Its netlist after that change has not been
+  proved equal to the RTL.
 - The top-level tests run in CI in the team's simulator only. In Verilator
   the top-level testbench verilates in about 6 minutes, but one C++ file of
   the test module takes over 30 minutes to compile on one core, and the
