@@ -132,21 +132,11 @@ module pzl_parser_engine
   assign {step_sel, extract_sel} = row_sel;
 
   // transition outcome
-  logic       [          POS_W-1:0]            advance_end;
-  logic       [          POS_W-1:0]            extract_end;
-  logic                                        short_hdr;
-  parse_ctx_t                                  step_ctx;
-  logic                                        step_live;
-
-  // The next engine's extraction windows start from these sums, because the
-  // add ahead of its byte select was the longest path of its compare clock.
-  logic       [PARSER_EXTRACTS-1:0][POS_W-1:0] extract_pos;
-
-  always_comb begin
-    for (int j = 0; j < PARSER_EXTRACTS; j++) begin
-      extract_pos[j] = POS_W'(compare_r.offset) + POS_W'(extract_sel[j].offset);
-    end
-  end
+  logic       [POS_W-1:0] advance_end;
+  logic       [POS_W-1:0] extract_end;
+  logic                   short_hdr;
+  parse_ctx_t             step_ctx;
+  logic                   step_live;
 
   assign advance_end = POS_W'(compare_r.offset) + POS_W'(step_sel.advance);
   assign extract_end = POS_W'(compare_r.offset) + POS_W'(step_sel.extract_end);
@@ -169,7 +159,7 @@ module pzl_parser_engine
         step_ctx.payload_off = compare_r.offset;
       end else begin
         step_ctx.pending.commit  = 1'b1;
-        step_ctx.pending.pos     = extract_pos;
+        step_ctx.pending.start   = compare_r.offset;
         step_ctx.pending.extract = extract_sel;
         step_ctx.offset          = OFFSET_W'(advance_end);
         step_ctx.state           = step_sel.next_state;

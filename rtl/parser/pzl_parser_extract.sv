@@ -19,9 +19,11 @@ module pzl_parser_extract
 
   always_comb begin
     for (int j = 0; j < PARSER_EXTRACTS; j++) begin
+      logic [POS_W-1:0] pos;
+      pos = POS_W'(i_pending.start) + POS_W'(i_pending.extract[j].offset);
       for (int k = 0; k < 4; k++) begin
         logic [7:0] byte_idx;
-        byte_idx = 8'(i_pending.pos[j] + POS_W'(k));
+        byte_idx = 8'(pos + POS_W'(k));
         window[j][31-8*k-:8] = slice_bytes[byte_idx];
       end
     end

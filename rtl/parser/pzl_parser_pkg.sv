@@ -23,12 +23,11 @@ package pzl_parser_pkg;
   // delay line for one-pass slots in deep mode
   localparam int unsigned HOLD_REGS = PARSER_LAT_DEEP - PARSER_LAT_SHALLOW;
 
-  // extractions of a committed transition, applied one engine later, each
-  // with its first byte position already summed
+  // extractions of a committed transition, applied one engine later
   typedef struct packed {
-    logic                                  commit;
-    logic [PARSER_EXTRACTS-1:0][POS_W-1:0] pos;
-    extract_t [PARSER_EXTRACTS-1:0]        extract;
+    logic                           commit;
+    logic [OFFSET_W-1:0]            start;
+    extract_t [PARSER_EXTRACTS-1:0] extract;
   } pending_t;
 
   // loop fields of an entry, read by the first-match select
