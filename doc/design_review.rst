@@ -227,16 +227,3 @@ failing case, its severity, the fix, and the test or run that covers it.
        latency is unchanged.
      - ``make synth-unit U=pzl_ternary`` (met with 74 ps); ``ternary``,
        ``ternary_s2``, ``top_ternary``, ``top_ternary_commit``.
-   * - D-9
-     - Found in synthesis of the parser engine alone. The extraction of the
-       previous transition added the transition's start to each extraction
-       offset ahead of a 256-way byte select, and this was the latest path of
-       the compare clock, met with 8 ps.
-     - timing
-     - The step clock sums the start and each extraction offset beside its
-       own advance sum and passes the positions on, so the next engine selects
-       bytes straight from registers. The latest path moved to the lookahead
-       compare, and the margin is still 6 ps (see the README's known issues).
-     - ``make synth-unit U=pzl_parser_engine``; ``parser``, ``parser_s2``,
-       ``top_deep_parse``, ``top_parse_errors``, ``top_parser_rewrite``,
-       ``top_latency``.

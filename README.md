@@ -90,7 +90,7 @@ checker are in `tools/` (see `tools/README.rst`).
 | Parse entry commits and emit writes under back-to-back traffic | every packet uses whole entries | 2,259 commits and 750 emit writes over two seeds, 157,531 packets, each equal to the model under whole old or whole new entries | `make test` (`top_parser_rewrite`, `top_parser_rewrite_s2`) |
 | Stage 0 at 2.778 ns, slow corner | met | met with 52 ps by the layout estimate; 1,480,760 cells, 151,945 registers; netlist proved equal to the RTL | `make synth` (stage step) |
 | Stages 1 to 11 (stage built with `STAGE_ID` 1) | met | met with 8 ps; 1,173,811 cells, 156,979 registers; netlist proved equal to the RTL | `make synth` (stage-1 step) |
-| Parser engine | met | met with 6 ps; 253,861 cells; the netlist of this RTL is not yet proved equal (the earlier one, 279,495 cells, was) | `make synth-unit U=pzl_parser_engine` |
+| Parser engine | met | met with 8 ps; 279,495 cells; proved equal | `make synth` |
 | Parser entry store | met | met with 18 ps; 379,457 cells; proved equal | `make synth` |
 | Rest of the top (stages and parser units as black boxes) | met | met with 9 ps; 1,066,520 cells, 153,728 registers; proved equal | `make synth` (top step) |
 | Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
@@ -151,7 +151,7 @@ The units below have not been laid out. Their cell counts come from
 | Counters (`pzl_counter`) | 8,046 | Detailed routing around the counter macros had not converged after 25 minutes on two cores and was stopped. |
 | Meters, stateful ALU, exact match | 9,321, 9,754, 11,029 | Not started for lack of time. Like the counters, each holds RAM macros. |
 | VLIW action unit | not measured | Needs a parameter for a reduced slot set, which it does not have yet. |
-| Parser engine | 253,861 | Needs a reduced-size parameter (entries or extractions), not added yet. |
+| Parser engine | 279,495 | Needs a reduced-size parameter (entries or extractions), not added yet. |
 | Parse entry store (`pzl_parser_config`) | 379,457 | Needs a parameter for fewer entries, not added yet. |
 | Deparser | 603,331 | Needs a reduced-size parameter, not added yet. |
 | Digest | 70,731 | Needs a reduced-size parameter (types or fields), not added yet. |
@@ -191,10 +191,14 @@ reset.
 - `make formal` has not been run; no formal properties are written yet.
 - Not every unit is laid out (see Layout), and the whole block has not been
   simulated at gate level.
-- The parser engine still meets the clock in synthesis by 6 ps, now on the
-  lookahead compare, after one attempt (8 ps before the extraction sums
-  moved into the step clock). Its netlist after that change has not been
-  proved equal to the RTL.
+- The parser engine meets the clock in synthesis by 8 ps, on the sum of the
+  transition start and an extraction offset ahead of the byte select. One
+  attempt moved these sums into the previous engine's step clock: the latest
+  path moved to the lookahead compare at 6 ps, with 253,861 cells instead of
+  279,495, and the parser benches, `top_deep_parse` and `top_parse_errors`
+  passed, but `top_parser_rewrite` ran out of its 30 minutes on a loaded
+  machine after its first phase (27,656 packets over 451 parser commits, no
+  error), so the change was taken back.
 - The top-level tests run in CI in the team's simulator only. In Verilator
   the top-level testbench verilates in about 6 minutes, but one C++ file of
   the test module takes over 30 minutes to compile on one core, and the
