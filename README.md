@@ -134,14 +134,17 @@ from the reset port.
 | Ingress (`pzl_ingress`) | full | 17,042 / 41,327 | 4,610 | 1304 | 67 | 1470 | 5 | 0 | 0 | proved |
 | Ternary block (`pzl_ternary`) | 16 of 256 entries | 26,693 / 53,069 | 5,986 | 978 | 66 | 1614 | 5 | 0 | 0 | proved |
 | Stage output merge (`pzl_stage_out`) | full | 15,949 / 70,958 | 7,615 | 1007 | 61 | 1329 | 5 | 0 | 0 | proved |
+| Stage decode (`pzl_stage_decode`) | full | 4,726 / 22,816 | 2,064 | 1013 | 52 | 1314 | 20 | 0 | 0 | proved |
 
 Cells and area are those of the routed block without fill and tap cells. Most
 of the growth over the synthesized count is hold buffers: the ports' minimum
 delay of 20 ps meets registers whose clock arrives about 90 ps later, so every
 short path from an input needs padding, and hold repair after the clock tree
 may add up to 60 percent more buffers (`syn/pnr_hold.tcl`), or 100 percent in
-the stage output merge, whose registers nearly all load from ports. Pins use every
-track of M4 to M7 because each unit carries the PHV at its ports.
+the stage output merge, whose registers nearly all load from ports. Pins use
+every track of M4 to M7 because each unit carries the PHV at its ports, and
+the stage decode, which has about 24,000 pins and no registers, is placed at
+2 percent utilization so that its pins fit.
 
 The units below have not been laid out. Their cell counts come from
 `make synth`, `make synth-unit` or the synthesis step of `make pnr`.
