@@ -366,3 +366,13 @@ failing case, its severity, the fix, and the test or run that covers it.
        control write, so synthesis keeps the copies apart.
      - ``top_reads``; the stage synthesis has not been run on this design
        yet.
+   * - D-10
+     - Found in synthesis of the ternary block alone. The compare clock held
+       the chained key select, the 160-bit reduction of every row and the
+       chained combine, and met the clock with 1 ps.
+     - timing
+     - Each row registers four part matches of 40 bits. The parts and the
+       chained combine are taken in the encoder's first clock, so the
+       latency is unchanged.
+     - ``make synth-unit U=pzl_ternary`` (met with 74 ps); ``ternary``,
+       ``ternary_s2``, ``top_ternary``, ``top_ternary_commit``.

@@ -83,6 +83,14 @@ below 90 % of lines or branches, on a cover point never hit, or on a failed
 test. The exclusions and their reasons are in `dv/coverage_exclusions.txt`,
 and tests that fail in Verilator only are listed in `dv/vl_known_failing.txt`.
 `make help` lists all targets. The commands of the simulator, synthesis, router and equivalence
+stage 1, at the ASAP7 slow corner, and proves each netlist equal to its RTL;
+its netlists are rebuilt when an RTL file or the constraints change.
+`make synth-unit U=module` synthesizes one unit alone at full size.
+`make pnr` lays out the units of `syn/units` one by one (see Layout below),
+and `make gate` runs the control unit's routed netlist in the simulator.
+`make vl-test` runs the tests in Verilator from one build per file list, and
+`make coverage` does the same with line, branch and toggle coverage of
+`rtl/`. `make help` lists all targets. The commands of the simulator, synthesis, router and equivalence
 checker are in `tools/` (see `tools/README.rst`).
 
 ## Measured results
@@ -122,6 +130,72 @@ an earlier run, which was not repeated with `make synth-unit`. Synthesis trades 
 stays small whatever the depth of the logic. Where it reports the time that a
 build for speed would have to spare, the table gives that figure too. The
 design has not been placed and routed, and no timing after layout exists.
+it was rewritten as an indexed read. The units were also synthesized alone:
+SALU met with 16 ps (netlist proved equal to the RTL), ternary block with 74 ps
+(`make synth-unit U=pzl_ternary`), counters with 24 ps and meters with 2 ps.
+Synthesis gives spare time to area, so a margin of a few picoseconds is what
+it left after area recovery, not the length of the path alone. By its own
+guess a build for speed would leave about 1.1 ns in the parser engine and
+1.5 ns in the ternary block.
+
+## Layout
+
+`make pnr` lays out each unit named by a file in `syn/units`, one at a time.
+The unit is synthesized at the sizes its file gives, placed and routed by the
+stock OpenROAD flow with `syn/config.mk` and `syn/pzl.sdc`, timed after
+routing at the ASAP7 slow (WC) and fast (BC) corners with the 2.778 ns clock
+and the ports' separate minimum and maximum delays, and its routed netlist is
+proved equal to its RTL. `make pnr-UNIT` runs one unit, and
+`syn/pnr_report.py` prints the figures below from the flow's reports; it fails
+on a missing report, a line it does not understand, negative slack, an
+unrouted net, a routing DRC violation or a missing proof. RAMs are the
+platform's macros. No timing exception is used beyond the SDC's false path
+from the reset port.
+
+| Unit | Size | Cells (synthesis / routed) | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Gateway (`pzl_gateway`) | full | 26,140 / 35,462 | 3,022 | 958 | 72 | 1612 | 8 | 0 | 0 | proved |
+| Control unit (`pzl_csr`) | full | 5,895 / 14,501 | 1,378 | 847 | 64 | 1536 | 6 | 0 | 0 | proved |
+| Ingress (`pzl_ingress`) | full | 17,042 / 41,327 | 4,610 | 1304 | 67 | 1470 | 5 | 0 | 0 | proved |
+| Ternary block (`pzl_ternary`) | 16 of 256 entries | 26,693 / 53,069 | 5,986 | 978 | 66 | 1614 | 5 | 0 | 0 | proved |
+| Stage output merge (`pzl_stage_out`) | full | 15,949 / 70,958 | 7,615 | 1007 | 61 | 1329 | 5 | 0 | 0 | proved |
+| Stage decode (`pzl_stage_decode`) | full | 4,726 / 22,816 | 2,064 | 1013 | 52 | 1314 | 20 | 0 | 0 | proved |
+
+Cells and area are those of the routed block without fill and tap cells. Most
+of the growth over the synthesized count is hold buffers: the ports' minimum
+delay of 20 ps meets registers whose clock arrives about 90 ps later, so every
+short path from an input needs padding, and hold repair after the clock tree
+may add up to 60 percent more buffers (`syn/pnr_hold.tcl`), or 100 percent in
+the stage output merge, whose registers nearly all load from ports. Pins use
+every track of M4 to M7 because each unit carries the PHV at its ports, and
+the stage decode, which has about 24,000 pins and no registers, is placed at
+2 percent utilization so that its pins fit.
+
+The units below have not been laid out. Their cell counts come from
+`make synth`, `make synth-unit` or the synthesis step of `make pnr`.
+
+| Unit | Cells in synthesis | Reason |
+| --- | --- | --- |
+| Counters (`pzl_counter`) | 8,046 | Detailed routing around the counter macros had not converged after 25 minutes on two cores and was stopped. |
+| Meters, stateful ALU, exact match | 9,321, 9,754, 11,029 | Not started for lack of time. Like the counters, each holds RAM macros. |
+| VLIW action unit | not measured | Needs a parameter for a reduced slot set, which it does not have yet. |
+| Parser engine | 279,495 | Needs a reduced-size parameter (entries or extractions), not added yet. |
+| Parse entry store (`pzl_parser_config`) | 379,457 | Needs a parameter for fewer entries, not added yet. |
+| Deparser | 603,331 | Needs a reduced-size parameter, not added yet. |
+| Digest | 70,731 | Needs a reduced-size parameter (types or fields), not added yet. |
+
+The whole block has not been simulated at gate level. Its synthesized
+netlists add up to about 18 million cells (stage 0 and eleven stages of about
+1.2 million each, eight parser engines and the entry store, and the rest of
+the top at about 1.1 million), far beyond what the simulator runs here in the
+time a test allows. `make gate` runs the largest part checked so far, the
+routed netlist of the control unit, with the kit's cell models, no timing and
+every register unknown at the start: its unit bench passes (2,276 checks, 0
+errors), and a reset bench finds every control output known (AXI4-Lite
+ready, valid and response handshakes, the interrupt, ring valid, enable,
+init done and the control request valid) in each of the 200 clocks after
+reset.
+
 
 ## Known issues
 
@@ -172,6 +246,35 @@ design has not been placed and routed, and no timing after layout exists.
 - After an interrupted top-level Verilator build its folder must be removed:
   on a second call the hierarchical build finds its verilation up to date and
   looks for a make file that was never written.
+  parser units as black boxes. A stage's output leaves through unregistered
+  merge logic and the next stage's entry decode is unregistered too, so the
+  stage-to-stage path is checked only as the sum of two budgets. Several
+  margins are 6 to 18 ps.
+- The SALU's one-clock loop holds, besides one add or compare and the select,
+  the cell extract shifter and the merge of the new cell into its row. It
+  meets the clock in synthesis, with little margin.
+- `rtl/stage/pzl_stage.sv` is still the largest stage file, at about 540
+  lines, because the four stateful units stay directly under the stage.
+- `make formal` has not been run; no formal properties are written yet.
+- Not every unit is laid out (see Layout), and the whole block has not been
+  simulated at gate level.
+- The parser engine meets the clock in synthesis by 8 ps, on the sum of the
+  transition start and an extraction offset ahead of the byte select. One
+  attempt moved these sums into the previous engine's step clock: the latest
+  path moved to the lookahead compare at 6 ps, with 253,861 cells instead of
+  279,495, and the parser benches, `top_deep_parse` and `top_parse_errors`
+  passed, but `top_parser_rewrite` ran out of its 30 minutes on a loaded
+  machine after its first phase (27,656 packets over 451 parser commits, no
+  error), so the change was taken back.
+- The top-level tests run in CI in the team's simulator only. In Verilator
+  the top-level testbench verilates in about 6 minutes, but one C++ file of
+  the test module takes over 30 minutes to compile on one core, and the
+  design alone is about 300 MB of C++ because all 12 stages are flattened.
+  Only `top_short`, `top_l2l3`, `top_deep_parse` and `top_parse_errors` have
+  run in Verilator (all pass); the others have not. The coverage run of the
+  whole suite misses its 30 minutes after two attempts (unoptimized
+  verilation first, then optimized verilation with test tasks out of line);
+  toggle coverage triples the generated code.
 - The tasks of `top_errors` and `top_reset_traffic` are not kept out of line
   for Verilator: with the out-of-line mark the team's simulator fell back to
   a much slower mode on `top_errors`, and Verilator refuses a `force` inside
