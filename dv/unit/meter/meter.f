@@ -1,2 +1,3 @@
 -f rtl/stage/stage.f
 dv/unit/meter/tb.sv
+dv/sva/pzl_meter_sva.sv
