@@ -244,7 +244,8 @@ SALU (depth 8) a row's first access in clock 1 is followed by checked
 accesses up to clock 5, so the third access after it reads the array
 after the first one's write; in the counter (depth 9) checked accesses
 reach clock 5, one distance past the three forwarding slots; in the
-ternary block (depth 8) a lookup in clock 3 is checked after two control
+meter (depth 12) a row written in clock 1 is followed by checked slots up to
+clock 6, one distance past the four forwarding slots; in the ternary block (depth 8) a lookup in clock 3 is checked after two control
 slots, with two more slots behind it while it is in flight. Units
 whose size comes from the configuration package (ternary block, ingress)
 are proved at full size. The others are proved at the sizes given below
@@ -394,6 +395,14 @@ the ternary checker follows one entry drawn at every reset.
      - Every packet update and control read takes the pair equal to the
        updates (one packet, its bytes), writes and clears before it applied
        one at a time in slot order, at distances 1 to 4.
+   * - ``pzl_meter``, 2 rows, symbolic token update
+     - ``a_meter_read_order``, ``a_meter_color_order``
+     - bounded, depth 12
+     - one request per clock, clear only with read, meter times and written
+       ``last`` below 2\ :sup:`26`
+     - Every control read of a written row returns, and every packet colors
+       from, the row equal to the writes, clears and packet updates before
+       it applied one at a time in slot order, at distances 1 to 5.
 
 The ternary job has no answer yet. At depth 8 the solver found no
 counterexample in the clocks it finished, but the last clock (a lookup in
@@ -408,7 +417,22 @@ arrays have no reset. The SALU checker compares the loop's input row and the
 control reads with the in-order model, and takes a packet's new row from the
 loop's own result, so the cell arithmetic is checked by the ``salu`` bench
 and not by the proof. The counter checker computes the sums itself. The
-meters, the parser and the exact-match table have no proof yet.
+parser and the exact-match table have no proof yet.
+
+The meter checker follows a row from its first control write, applies each
+slot's write, clear or packet update in turn, and compares the control reads
+and the packet colors with the result. With the exact refill product the
+solver did not finish the first clock with a checked slot in two minutes, nor
+the sixth with the elapsed time kept in a symbolic refill. The meter job
+therefore reads formal stand-ins for ``pzl_meter_refill`` and
+``pzl_meter_bucket``, whose token update is a symbolic function of the old
+tokens, the rate mantissa, the burst size and the packet length, and the
+checker takes the same function under ``PZL_METER_SYMBOLIC``. The proof
+covers which header and tokens every slot is given, the color selection and
+the write-back, but not the refill, the cap or the elapsed time, which the
+``meter`` bench checks against the exact update. The job reads the design
+with ``SYNTHESIS`` defined, because the meter's own assertions on the refill
+terms and the capped buckets do not hold for the stand-ins.
 =======
 Coverage
 ========
