@@ -151,7 +151,7 @@ formal:
 
 mutants:
 	@test -f dv/mutants/run.py || { echo "mutants: no mutant runner (dv/mutants/run.py)"; exit 1; }
-	python3 dv/mutants/run.py --jobs $(NPROC)
+	python3 dv/mutants/run.py --build $(BUILD) --jobs $(NPROC)
 
 
 clean:
