@@ -85,7 +85,12 @@ def config(module, files, parameters):
     return "\n".join([
         read_section("gold", module, files, parameters),
         read_section("gate", module, files, parameters),
-        # ABC merges the many cones that the two copies share before it searches
+        # One partition, because a PHV-wide module otherwise splits into thousands of
+        # partitions, one per output bit. ABC then merges the cones that the two copies
+        # share before it searches.
+        "[partition *]",
+        "merge *",
+        "",
         "[strategy pdr]",
         "use sby",
         f"depth {PROOF_DEPTH}",
@@ -120,7 +125,7 @@ def prove(work, label, module, files, parameters, timeout):
     return "undecided", seconds, f"eqy ended with status {rc} and no verdict"
 
 
-def prove_row(row, build, jobs, timeout):
+def prove_row(row, build, jobs, timeout, only=None):
     work = (ROOT / build / "equiv" / row["id"]).resolve()
     shutil.rmtree(work, ignore_errors=True)
     for side in ("gold", "gate"):
@@ -141,8 +146,13 @@ def prove_row(row, build, jobs, timeout):
         label = "_".join(f"{k}{v}" for k, v in parameters.items()) or "default"
         return label, prove(work, label, module, files, parameters, timeout)
 
+    sets = parameter_sets(module_text)
+    if only:
+        sets = [s for s in sets if all(str(s.get(k)) == v for k, v in only.items())]
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(job, parameter_sets(module_text)))
+        outcomes = list(pool.map(job, sets))
+    if not outcomes:
+        return "undecided", [], "no parameter set selected"
     verdicts = {verdict for _, (verdict, _, _) in outcomes}
     if verdicts == {"proved"}:
         verdict = "proved"
@@ -159,6 +169,8 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--only", action="append", default=[], metavar="NAME=VALUE",
+                        help="prove this parameter set only; the row then counts as partly proved")
     parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
 
@@ -169,7 +181,10 @@ def main():
             print(f"{ident}: no such row")
             failed += 1
             continue
-        verdict, outcomes, note = prove_row(rows[ident], args.build, args.jobs, args.timeout)
+        only = dict(item.split("=", 1) for item in args.only)
+        verdict, outcomes, note = prove_row(rows[ident], args.build, args.jobs, args.timeout, only)
+        if only and verdict == "proved":
+            verdict, note = "partly proved", f"only {', '.join(args.only)}"
         for label, (result, seconds, detail) in outcomes:
             print(f"{ident} {label:10} {result:10} {seconds:7.1f} s {detail}")
         print(f"{ident}: {verdict} {note}")
