@@ -70,12 +70,13 @@ def read_section(side, module, files, parameters):
     # A constant index past an array is an error in the reader but not in the language, where
     # such a read gives the default value and such a write is dropped, as in the simulator.
     # Internal names are dropped so that eqy cuts the design at ports and registers only.
+    # No pass may treat an unknown value as free to choose, because a mutant's unknown
+    # value is what a test would see.
     return "\n".join([
         f"[{side}]",
         f"read_slang -Wno-index-oob -D SYNTHESIS --top {module} {overrides} {paths}",
         f"prep -flatten -top {module}",
         "memory_map",
-        "opt -full",
         "opt_clean -purge",
         "",
     ])
@@ -85,12 +86,7 @@ def config(module, files, parameters):
     return "\n".join([
         read_section("gold", module, files, parameters),
         read_section("gate", module, files, parameters),
-        # One partition, because a PHV-wide module otherwise splits into thousands of
-        # partitions, one per output bit. ABC then merges the cones that the two copies
-        # share before it searches.
-        "[partition *]",
-        "merge *",
-        "",
+        # ABC merges the cones that the two copies share before it searches
         "[strategy pdr]",
         "use sby",
         f"depth {PROOF_DEPTH}",
