@@ -4,8 +4,8 @@
 The module that holds the row is elaborated twice, from a copy of rtl/ with
 and without the row, and eqy proves the two equal from an unknown start state
 (ABC's property-directed reachability on each partition). A module with a STAGE_ID parameter is proved for every
-stage index. equivalent.tsv may name an enclosing module instead, for a row
-whose line only sees values that its own module's users never send. A row
+stage index. equivalent.tsv names the module to prove, the row's own or one
+that encloses it; eqy still cuts the design at matched names inside it. A row
 counts as proved only when eqy proves every parameter set;
 a difference, an unknown partition, an error or a time-out fails it.
 """
