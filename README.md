@@ -100,7 +100,7 @@ checker are in `tools/` (see `tools/README.rst`).
 | Counters alone | met | met with 24 ps; 1,807 ps to spare in a build for speed; 8,046 cells, 724 registers; proved equal | `make synth-unit U=pzl_counter` |
 | Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
 | Verilation of the top-level testbench | | 353 s with optimization, one build for every top-level test | `make vl-test` |
-| Mutants | every row killed or proved equivalent, at most 2 waived | 80 rows after M26, M51 and M52 left. Before the stage rework merged: 56 rows of the unit benches, 54 killed and M30 and M70 waived; M46 proved equivalent with eqy. After it: M25, M81 and M82 killed, M83 survived, M75 to M78 not judged because the SALU bench does not build. Not run: the 12 older rows on top-level tests (killed on earlier RTL), M79 and M80, and the eqy proofs of M11 and M54 | `make mutants` (its runner `dv/mutants/run.py`, given row ids) |
+| Mutants | every row killed or proved equivalent, at most 2 waived | 80 rows after M26, M51 and M52 left. Before the stage rework merged: 56 rows of the unit benches, 54 killed and M30 and M70 waived; M46 proved equivalent with eqy. After it: M25, M81 and M82 killed, M79, M80 and M83 survived, M75 to M78 not judged because the SALU bench does not build. Not run: the 12 older rows on top-level tests (killed on earlier RTL) and the eqy proofs of M11 and M54 | `make mutants` (its runner `dv/mutants/run.py`, given row ids) |
 
 The synthesis margins are the synthesis tool's own estimate of the layout.
 `make synth` runs its units one at a time, because the stage and the top each
@@ -133,7 +133,10 @@ design has not been placed and routed, and no timing after layout exists.
 - The rows of the top-level tests (M47 to M50, M53, M62 to M68) have not been
   run again since the header hold was added.
 - Mutant M83 survives `exact`: the action-data write register also loads on a
-  control write to another table. No test or proof covers it yet.
+  control write to another table. Mutants M79 and M80, in the meter color and
+  meter read-data timing of the stage output merge, survive
+  `top_dependencies`, whose programs use no meter. No test or proof covers
+  these three yet.
 - The SALU unit bench does not build since the reworked SALU loop merged
   (`dv/sva/pzl_salu_sva.sv` binds a signal `row_new` that the loop no longer
   has), so rows M75 to M78 could not be judged.
