@@ -380,13 +380,15 @@ the ternary checker follows one entry drawn at every reset.
        action fields are those it held when the lookup compared, never a
        mix of an old and a new entry.
    * - ``pzl_salu``, 4 rows
-     - ``a_salu_row_order``, ``a_salu_replace``, ``a_salu_ctrl_read``
-     - bounded, depth 8
+     - ``a_salu_row_order``, ``a_salu_cells``, ``a_salu_unit_only``,
+       ``a_salu_replace``, ``a_salu_ctrl_read``
+     - bounded, depth 9
      - one request per clock, clear only with read
-     - Every packet update and control read takes the row as left by every
-       earlier request of that row in slot order, at distances 1, 2 and 3 or
-       more, for every cell width single and paired; control writes and
-       clears replace the whole row.
+     - Every packet's cells, the row its new cells are merged into and every
+       control read equal the row as left by every earlier request of that
+       row in slot order, at distances 1, 2 and 3 or more, for every cell
+       width single and paired. A packet changes no bit outside its cells,
+       and control writes and clears replace the whole row.
    * - ``pzl_counter``, 4 pairs
      - ``a_counter_order``
      - bounded, depth 9
@@ -404,10 +406,12 @@ of four was no faster. The encoder is proved for all 256 entries on its own,
 and the ternary assertions run in every simulation.
 
 The SALU and counter checkers learn a row from its first access, because the
-arrays have no reset. The SALU checker compares the loop's input row and the
-control reads with the in-order model, and takes a packet's new row from the
-loop's own result, so the cell arithmetic is checked by the ``salu`` bench
-and not by the proof. The counter checker computes the sums itself. The
+arrays have no reset. The SALU checker compares a slot one clock after the
+loop, when the slot ahead has reached its in-order model. It takes a packet's
+new cells from the row written to the array, so the cell arithmetic is
+checked by the ``salu`` bench and not by the proof. Depth 9 covers requests
+entering in the first six clocks after reset, enough for a row written and
+then read at each distance. The counter checker computes the sums itself. The
 meters, the parser and the exact-match table have no proof yet.
 
 Mutants
