@@ -235,21 +235,21 @@ assertion of one expression, so the proof and every simulation read the same
 text. The checkers are bound to their units and listed in the unit benches'
 file lists and in ``dv/tb/top_tb.f``.
 
-A proof by induction holds for every reachable state. A bounded proof of
-depth *N* holds for every input sequence of *N* clocks that starts in reset.
-The proof tool evaluates a concurrent assertion on the values sampled at the
+A proof by induction holds for every reachable state. A bounded proof of depth
+*N* holds for every input sequence of *N* clocks that starts in reset. The
+proof tool evaluates a concurrent assertion on the values sampled at the
 previous edge, so the assertions are checked on the first *N* - 1 clocks. The
 depths below cover the unit's pipeline and every forwarding distance: in the
-SALU (depth 8) a row's first access in clock 1 is followed by checked
-accesses up to clock 5, so the third access after it reads the array
-after the first one's write; in the counter (depth 9) checked accesses
-reach clock 5, one distance past the three forwarding slots; in the
-meter (depth 12) a row written in clock 1 is followed by checked slots up to
-clock 6, one distance past the four forwarding slots; in the ternary block (depth 8) a lookup in clock 3 is checked after two control
-slots, with two more slots behind it while it is in flight. Units
-whose size comes from the configuration package (ternary block, ingress)
-are proved at full size. The others are proved at the sizes given below
-through their parameters.
+SALU (depth 8) a row's first access in clock 1 is followed by checked accesses
+up to clock 5, so the third access after it reads the array after the first
+one's write; in the counter (depth 9) checked accesses reach clock 5, one
+distance past the three forwarding slots; in the meter (depth 12) a row
+written in clock 1 is followed by checked slots up to clock 6, one distance
+past the four forwarding slots; in the ternary block (depth 8) a lookup in
+clock 3 is checked after two control slots, with two more slots behind it
+while it is in flight. Units whose size comes from the configuration package
+(ternary block, ingress) are proved at full size. The others are proved at the
+sizes given below through their parameters.
 
 Where a checker follows one entry (digest FIFO, ternary block), the solver
 chooses the entry, so the proof holds for every entry. In simulation the
@@ -381,13 +381,15 @@ the ternary checker follows one entry drawn at every reset.
        action fields are those it held when the lookup compared, never a
        mix of an old and a new entry.
    * - ``pzl_salu``, 4 rows
-     - ``a_salu_row_order``, ``a_salu_replace``, ``a_salu_ctrl_read``
-     - bounded, depth 8
+     - ``a_salu_row_order``, ``a_salu_cells``, ``a_salu_unit_only``,
+       ``a_salu_replace``, ``a_salu_ctrl_read``
+     - bounded, depth 9
      - one request per clock, clear only with read
-     - Every packet update and control read takes the row as left by every
-       earlier request of that row in slot order, at distances 1, 2 and 3 or
-       more, for every cell width single and paired; control writes and
-       clears replace the whole row.
+     - Every packet's cells, the row its new cells are merged into and every
+       control read equal the row as left by every earlier request of that
+       row in slot order, at distances 1, 2 and 3 or more, for every cell
+       width single and paired. A packet changes no bit outside its cells,
+       and control writes and clears replace the whole row.
    * - ``pzl_counter``, 4 pairs
      - ``a_counter_order``
      - bounded, depth 9
@@ -413,26 +415,30 @@ of four was no faster. The encoder is proved for all 256 entries on its own,
 and the ternary assertions run in every simulation.
 
 The SALU and counter checkers learn a row from its first access, because the
-arrays have no reset. The SALU checker compares the loop's input row and the
-control reads with the in-order model, and takes a packet's new row from the
-loop's own result, so the cell arithmetic is checked by the ``salu`` bench
-and not by the proof. The counter checker computes the sums itself. The
+arrays have no reset. The SALU checker compares a slot one clock after the
+loop, when the slot ahead has reached its in-order model. It takes a packet's
+new cells from the row written to the array, so the cell arithmetic is
+checked by the ``salu`` bench and not by the proof. Depth 9 covers requests
+entering in the first six clocks after reset, enough for a row written and
+then read at each distance. The counter checker computes the sums itself. The
 parser and the exact-match table have no proof yet.
 
 The meter checker follows a row from its first control write, applies each
 slot's write, clear or packet update in turn, and compares the control reads
 and the packet colors with the result. With the exact refill product the
-solver did not finish the first clock with a checked slot in two minutes, nor
-the sixth with the elapsed time kept in a symbolic refill. The meter job
-therefore reads formal stand-ins for ``pzl_meter_refill`` and
-``pzl_meter_bucket``, whose token update is a symbolic function of the old
-tokens, the rate mantissa, the burst size and the packet length, and the
-checker takes the same function under ``PZL_METER_SYMBOLIC``. The proof
-covers which header and tokens every slot is given, the color selection and
-the write-back, but not the refill, the cap or the elapsed time, which the
-``meter`` bench checks against the exact update. The job reads the design
-with ``SYNTHESIS`` defined, because the meter's own assertions on the refill
-terms and the capped buckets do not hold for the stand-ins.
+solver had not finished the first clock with a checked slot after three
+minutes, and with the elapsed time kept in a symbolic refill it was still in
+clock 10 of 12 after two minutes, each clock taking several times the one
+before. The meter job therefore reads formal stand-ins for
+``pzl_meter_refill`` and ``pzl_meter_bucket``, whose token update is a
+symbolic function of the old tokens, the rate mantissa, the burst size and the
+packet length, and the checker takes the same function under
+``PZL_METER_SYMBOLIC``. The proof covers which header and tokens every slot is
+given, the color selection and the write-back, but not the refill, the cap or
+the elapsed time, which the ``meter`` bench checks against the exact update.
+The job reads the design with ``SYNTHESIS`` defined, because the meter's own
+assertions on the refill terms and the capped buckets do not hold for the
+stand-ins.
 =======
 Coverage
 ========

@@ -40,7 +40,9 @@ header `sw/pzl_regs.h`.
     paired, 8K 64-bit counter pairs and 1K RFC 2698 meters, each doing one
     read-modify-write per clock at any index with forwarding and no stall.
 - Match, action and none dependency between consecutive stages, with a
-  latency fixed by the program.
+  latency fixed by the program. A change of dependency or parse depth is taken
+  only with the pipeline idle, and the header port stays not ready until the
+  change has reached every stage and the parser.
 - Double-banked stage configuration with flips that retarget a whole table.
 - Deparser with a 128-entry emit program and the metadata word; digests of 8
   types with a token-bucket limiter and a 16-record FIFO.
@@ -116,6 +118,9 @@ checker are in `tools/` (see `tools/README.rst`).
 | Top-level coverage build | whole CI run within 30 minutes | verilation 215 s of CPU, 202 MB of C++ in 588 files, largest file 26.5 MB (test module, compiled unoptimized); C++ compile not finished on a machine at load 40 to 75 | `make coverage` |
 | Unit-bench coverage builds | | 3 to 150 s of CPU each | `make coverage` |
 | Mutants | every row killed, at most 2 waived | 68 rows: 63 killed, 5 waived as equivalent (three of them proved) | `make mutants` |
+| Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
+| Verilation of the top-level testbench | | 353 s with optimization, one build for every top-level test | `make vl-test` |
+| Mutants | every row killed or proved equivalent, at most 2 waived | 80 rows after M26, M51 and M52 left. Before the stage rework merged: 56 rows of the unit benches, 54 killed and M30 and M70 waived; M46 proved equivalent with eqy. After it: M25, M81 and M82 killed, M79, M80 and M83 survived, M75 to M78 not judged because the SALU bench does not build. Not run: the 12 older rows on top-level tests (killed on earlier RTL) and the eqy proofs of M11 and M54 | `make mutants` (its runner `dv/mutants/run.py`, given row ids) |
 
 The synthesis margins are the synthesis tool's own estimate of the layout.
 `make synth` runs its units one at a time, because the stage and the top each
@@ -199,12 +204,28 @@ reset.
 
 ## Known issues
 
-- More mutants are waived than the limit of two: M11, M30, M46 and M54 are
-  loop bounds moved one past the end of an array, which no test can see.
-  M46 and M54 are proved equivalent to the design by
-  `dv/mutants/prove_equivalent.py` (Yosys equivalence with induction, every
-  output and register, all twelve stage indices for M54); M11 and M30 are
-  waived on the argument in `dv/mutants/waived.tsv` only.
+- Mutants M30 and M70 are waived, with their reasons in
+  `dv/mutants/waived.tsv`. M30 builds a byte slot past the last byte container
+  whose two write flags are driven in parallel with the first half-word
+  slot's own from the same logic, so they agree from the first reset clock;
+  eqy cannot read the doubly driven bits. M70 widens the range check of the
+  staging read guard in the command block, which the control registers never
+  exercise; eqy cuts the design at the guarded index and reports the guard
+  alone as different.
+- M11 and M54 are listed as equivalent in `dv/mutants/equivalent.tsv`, but
+  their eqy proofs have not been run (M54 is proved at each of the twelve
+  stage indices). `make mutants` fails on them until they are proved. M46 was
+  proved in about 10 minutes.
+- The rows of the top-level tests (M47 to M50, M53, M62 to M68) have not been
+  run again since the header hold was added.
+- Mutant M83 survives `exact`: the action-data write register also loads on a
+  control write to another table. Mutants M79 and M80, in the meter color and
+  meter read-data timing of the stage output merge, survive
+  `top_dependencies`, whose programs use no meter. No test or proof covers
+  these three yet.
+- The SALU unit bench does not build since the reworked SALU loop merged
+  (`dv/sva/pzl_salu_sva.sv` binds a signal `row_new` that the loop no longer
+  has), so rows M75 to M78 could not be judged.
 - Rows M26, M51 and M52 left the mutant table because their lines are gone
   (the shared action-data write register and the stage's output merge module).
   The new output select of the VLIW slots has no mutant row yet, and M25 has
