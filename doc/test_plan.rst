@@ -400,8 +400,7 @@ the ternary checker follows one entry drawn at every reset.
    * - ``pzl_meter``, 2 rows, symbolic token update
      - ``a_meter_read_order``, ``a_meter_color_order``
      - bounded, depth 12
-     - one request per clock, clear only with read, meter times and written
-       ``last`` below 2\ :sup:`26`
+     - one request per clock, clear only with read
      - Every control read of a written row returns, and every packet colors
        from, the row equal to the writes, clears and packet updates before
        it applied one at a time in slot order, at distances 1 to 5.

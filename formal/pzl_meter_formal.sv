@@ -33,16 +33,8 @@ module pzl_meter_formal
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
 
-  // Meter times below 2^26, so the solver does not carry the upper bits; the
-  // elapsed time still takes its wrapped, limited and plain values.
-  meter_row_t wdata;
-
-  assign wdata = i_ctrl_wdata;
-
   // one request per clock, a clear only with a read
   always_comb begin
-    assume (i_now < TS_W'(1 << 26));
-    assume (wdata.last < TS_W'(1 << 26));
     if (first_r) assume (!i_rst_n);
     assume (32'(i_pkt) + 32'(i_ctrl_write) + 32'(i_ctrl_read) <= 1);
     if (i_ctrl_clear) assume (i_ctrl_read);
