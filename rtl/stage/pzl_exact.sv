@@ -1,6 +1,8 @@
 module pzl_exact
   import pzl_cfg_pkg::*;
-(
+#(
+    parameter int unsigned ROWS = EXACT_ROWS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -101,7 +103,7 @@ module pzl_exact
 
     pzl_ram_1rw #(
         .WIDTH(EXACT_RAM_W),
-        .DEPTH(EXACT_ROWS)
+        .DEPTH(ROWS)
     ) u_ram (
         .i_clk  (i_clk),
         .i_en   (en_r[w]),
