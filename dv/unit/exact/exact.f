@@ -1,2 +1,3 @@
 -f rtl/stage/stage.f
 dv/unit/exact/tb.sv
+dv/sva/pzl_exact_sva.sv
