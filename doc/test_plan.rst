@@ -394,6 +394,18 @@ the ternary checker follows one entry drawn at every reset.
      - Every packet update and control read takes the pair equal to the
        updates (one packet, its bytes), writes and clears before it applied
        one at a time in slot order, at distances 1 to 4.
+   * - ``pzl_exact``, 2 rows per way, 4 stash entries per bank, keys of
+       four values
+     - ``a_exact_resident_hit``
+     - bounded, depth 12
+     - one slot per clock, rows in range, clear only with a way read and an
+       idle clock behind it, no stash command in a lookup's compare clock
+     - A lookup whose two rows have been written or cleared, and whose key is
+       in a valid entry of those rows or of the stash as the writes of the
+       slots ahead of it left them, hits with the action fields of the first
+       such entry (ways before stash). This covers a cuckoo move: the key is
+       found in every clock before, between and after its copy and the
+       overwrite of its old place.
 
 The ternary job has no answer yet. At depth 8 the solver found no
 counterexample in the clocks it finished, but the last clock (a lookup in
@@ -408,7 +420,20 @@ arrays have no reset. The SALU checker compares the loop's input row and the
 control reads with the in-order model, and takes a packet's new row from the
 loop's own result, so the cell arithmetic is checked by the ``salu`` bench
 and not by the proof. The counter checker computes the sums itself. The
-meters, the parser and the exact-match table have no proof yet.
+meters and the parser have no proof yet.
+
+The exact-match checker keeps a shadow of the ways and the stash. A way write
+enters the shadow two clocks late, in the compare clock of a lookup issued
+with it, and a stash write in its own compare clock, so each lookup is
+compared with exactly the writes ahead of it in the stream. A row counts only
+once it has been written, cleared or initialized, because the ways have no
+reset. The proof is bounded at depth 12, in which a row can be initialized,
+the key written, copied and overwritten, with a lookup in the clock before,
+between and after the two writes, and the last of these still checked. Keys
+are limited to four values in the proof because with free 128-bit keys the
+last clock alone ran for minutes. The action fields and valid bits stay
+free. The ``exact`` bench makes about 1,800 moves per run with the checker
+bound.
 =======
 Coverage
 ========
