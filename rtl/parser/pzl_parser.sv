@@ -3,7 +3,10 @@ module pzl_parser
   import pzl_phv_pkg::*;
   import pzl_cfg_pkg::*;
   import pzl_parser_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = PARSER_ENTRIES,
+    parameter int unsigned ENGINES = NUM_ENGINES
+) (
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  parser_in_t i_in,
@@ -14,13 +17,20 @@ module pzl_parser
     output ring_t      o_ring
 );
 
+  // re-entry loop and latencies for the engine count
+  localparam int unsigned HOLD_DEPTH = 2 * ENGINES + 1 + REENTRY_REGS;
+  localparam int unsigned LAT_SHALLOW = 2 * ENGINES + 2;
+  localparam int unsigned LAT_DEEP = LAT_SHALLOW + HOLD_DEPTH;
+
   // entry store and registers
   logic          [PARSER_STATE_W-1:0] start_state;
   logic          [               7:0] start_la_off;
-  parser_entry_t [PARSER_ENTRIES-1:0] entries;
-  step_t         [PARSER_ENTRIES-1:0] steps;
+  parser_entry_t [       ENTRIES-1:0] entries;
+  step_t         [       ENTRIES-1:0] steps;
 
-  pzl_parser_config u_config (
+  pzl_parser_config #(
+      .ENTRIES(ENTRIES)
+  ) u_config (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_ring        (i_ring),
@@ -59,15 +69,16 @@ module pzl_parser
   assign reentry_take = reentry_valid_r[REENTRY_REGS-1];
 
   // engine chain
-  parse_ctx_t chain[NUM_ENGINES+1];
+  parse_ctx_t chain[ENGINES+1];
 
   always_comb begin
     chain[0] = reentry_take ? reentry_r[REENTRY_REGS-1] : fresh;
   end
 
-  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     pzl_parser_engine #(
-        .APPLY_EXTRACT(e != 0)
+        .APPLY_EXTRACT(e != 0),
+        .ENTRIES      (ENTRIES)
     ) u_engine (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
@@ -90,7 +101,7 @@ module pzl_parser
   logic       [         7:0] final_err;
   logic       [OFFSET_W-1:0] final_payload_off;
 
-  assign last     = chain[NUM_ENGINES];
+  assign last     = chain[ENGINES];
   assign last_pkt = (last.slot.kind == SLOT_PKT);
   assign reenter  = i_deep && last_pkt && last.active && !last.second_pass;
 
@@ -159,20 +170,20 @@ module pzl_parser
   end
 
   // one-pass slots wait here in deep mode
-  slot_t      hold_r       [HOLD_REGS];
-  slot_kind_e hold_kind_r  [HOLD_REGS];
+  slot_t      hold_r       [HOLD_DEPTH];
+  slot_kind_e hold_kind_r  [HOLD_DEPTH];
   slot_kind_e hold_in_kind;
 
   assign hold_in_kind = (!i_deep || tail_reenter_r || tail_second_r) ? SLOT_IDLE : tail_kind_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int r = 0; r < HOLD_REGS; r++) begin
+      for (int r = 0; r < HOLD_DEPTH; r++) begin
         hold_kind_r[r] <= SLOT_IDLE;
       end
     end else begin
       hold_kind_r[0] <= hold_in_kind;
-      for (int r = 1; r < HOLD_REGS; r++) begin
+      for (int r = 1; r < HOLD_DEPTH; r++) begin
         hold_kind_r[r] <= hold_kind_r[r-1];
       end
     end
@@ -180,7 +191,7 @@ module pzl_parser
 
   always_ff @(posedge i_clk) begin
     hold_r[0] <= tail_r.slot;
-    for (int r = 1; r < HOLD_REGS; r++) begin
+    for (int r = 1; r < HOLD_DEPTH; r++) begin
       hold_r[r] <= hold_r[r-1];
     end
   end
@@ -196,8 +207,8 @@ module pzl_parser
       out_nxt      = tail_r.slot;
       out_kind_nxt = tail_kind_r;
     end else begin
-      out_nxt      = hold_r[HOLD_REGS-1];
-      out_kind_nxt = hold_kind_r[HOLD_REGS-1];
+      out_nxt      = hold_r[HOLD_DEPTH-1];
+      out_kind_nxt = hold_kind_r[HOLD_DEPTH-1];
     end
   end
 
@@ -220,7 +231,7 @@ module pzl_parser
 
 `ifndef SYNTHESIS
   // a context still being parsed carries no error code
-  for (genvar e = 0; e <= NUM_ENGINES; e++) begin : g_active_check
+  for (genvar e = 0; e <= ENGINES; e++) begin : g_active_check
     a_active_no_error :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chain[e].slot.kind == SLOT_PKT && chain[e].active |-> chain[e].err == PERR_NONE)
@@ -231,11 +242,11 @@ module pzl_parser
   int unsigned in_flight;
   int unsigned settled;
   logic        deep_q;
-  slot_kind_e  kind_hist [PARSER_LAT_DEEP];
+  slot_kind_e  kind_hist [LAT_DEEP];
 
   always_ff @(posedge i_clk) begin
     kind_hist[0] <= i_in.slot.kind;
-    for (int r = 1; r < PARSER_LAT_DEEP; r++) begin
+    for (int r = 1; r < LAT_DEEP; r++) begin
       kind_hist[r] <= kind_hist[r-1];
     end
   end
@@ -250,7 +261,7 @@ module pzl_parser
       deep_q    <= i_deep;
       if (deep_q != i_deep) begin
         settled <= 0;
-      end else if (settled < PARSER_LAT_DEEP + 1) begin
+      end else if (settled < LAT_DEEP + 1) begin
         settled <= settled + 1;
       end
     end
@@ -274,7 +285,7 @@ module pzl_parser
   a_output_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_deep && tail_second_r && (tail_kind_r != SLOT_IDLE)
-      |-> (hold_kind_r[HOLD_REGS-1] == SLOT_IDLE))
+      |-> (hold_kind_r[HOLD_DEPTH-1] == SLOT_IDLE))
   else $error("pzl_parser: second-pass slot meets a held slot at the output");
 
   a_second_pass_is_packet :
@@ -293,14 +304,14 @@ module pzl_parser
 
   a_shallow_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_deep && (deep_q == i_deep) && (settled > PARSER_LAT_DEEP)
-      |-> (o_slot.kind == kind_hist[PARSER_LAT_SHALLOW-1]))
+      !i_deep && (deep_q == i_deep) && (settled > LAT_DEEP)
+      |-> (o_slot.kind == kind_hist[LAT_SHALLOW-1]))
   else $error("pzl_parser: shallow slot kind out of order or latency");
 
   a_deep_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_deep && (deep_q == i_deep) && (settled > PARSER_LAT_DEEP)
-      |-> (o_slot.kind == kind_hist[PARSER_LAT_DEEP-1]))
+      i_deep && (deep_q == i_deep) && (settled > LAT_DEEP)
+      |-> (o_slot.kind == kind_hist[LAT_DEEP-1]))
   else $error("pzl_parser: deep slot kind out of order or latency");
 `endif
 

@@ -3,29 +3,32 @@ module pzl_parser_config
   import pzl_phv_pkg::*;
   import pzl_cfg_pkg::*;
   import pzl_parser_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = PARSER_ENTRIES
+) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     input  ring_t                              i_ring,
     output ring_t                              o_ring,
     output logic          [PARSER_STATE_W-1:0] o_start_state,
     output logic          [               7:0] o_start_la_off,
-    output parser_entry_t [PARSER_ENTRIES-1:0] o_entries,
-    output step_t         [PARSER_ENTRIES-1:0] o_steps
+    output parser_entry_t [       ENTRIES-1:0] o_entries,
+    output step_t         [       ENTRIES-1:0] o_steps
 );
 
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned WORD_IDX_W = $clog2(PARSER_ENTRY_WORDS);
   localparam int unsigned EXTRACT_IDX_W = $clog2(PARSER_EXTRACTS);
 
   // register decode
-  logic                   unit_hit;
-  logic [           11:0] reg_offset;
-  logic                   cfg_hit;
-  logic                   staging_hit;
-  logic                   commit_hit;
-  logic                   load_hit;
-  logic [ WORD_IDX_W-1:0] word_idx;
-  logic [ENTRY_IDX_W-1:0] entry_idx;
+  logic                  unit_hit;
+  logic [          11:0] reg_offset;
+  logic                  cfg_hit;
+  logic                  staging_hit;
+  logic                  commit_hit;
+  logic                  load_hit;
+  logic [WORD_IDX_W-1:0] word_idx;
+  logic [   ENTRY_W-1:0] entry_idx;
 
   assign unit_hit    = i_ring.valid && (i_ring.addr[RING_ADDR_W-1:12] == PARSER_BASE[RING_ADDR_W-1:12]);
   assign reg_offset = i_ring.addr[11:0];
@@ -35,7 +38,7 @@ module pzl_parser_config
   assign commit_hit = unit_hit && (reg_offset == PREG_COMMIT);
   assign load_hit = unit_hit && (reg_offset == PREG_LOAD);
   assign word_idx = WORD_IDX_W'((reg_offset - PREG_STAGING) >> 2);
-  assign entry_idx = i_ring.data[ENTRY_IDX_W-1:0];
+  assign entry_idx = i_ring.data[ENTRY_W-1:0];
 
   // staged entry
   parser_entry_t staging_r;
@@ -71,21 +74,21 @@ module pzl_parser_config
   assign staging_word = entry_word(staging_r, word_idx);
 
   // entry store
-  logic          [PARSER_ENTRIES-1:0]                    entry_valid_r;
-  logic          [PARSER_ENTRIES-1:0]                    entry_written_r;
+  logic          [      ENTRIES-1:0]                    entry_valid_r;
+  logic          [      ENTRIES-1:0]                    entry_written_r;
   // packed, because every entry is read in every clock and the store is flops
-  parser_entry_t [PARSER_ENTRIES-1:0]                    entry_data_r;
-  logic          [PARSER_ENTRIES-1:0][EXTRACT_END_W-1:0] extract_end_r;
-  parser_entry_t                                         loaded;
-  logic          [ EXTRACT_END_W-1:0]                    staging_end;
+  parser_entry_t [      ENTRIES-1:0]                    entry_data_r;
+  logic          [      ENTRIES-1:0][EXTRACT_END_W-1:0] extract_end_r;
+  parser_entry_t                                        loaded;
+  logic          [EXTRACT_END_W-1:0]                    staging_end;
 
   // a commit writes the match fields first and the action fields one clock later, because an
   // engine compares in one clock and selects the action row in the next; every transition then
   // sees one whole entry
-  logic                                                  act_pending_r;
-  logic          [   ENTRY_IDX_W-1:0]                    act_idx_r;
-  parser_entry_t                                         act_entry_r;
-  logic          [ EXTRACT_END_W-1:0]                    act_end_r;
+  logic                                                 act_pending_r;
+  logic          [      ENTRY_W-1:0]                    act_idx_r;
+  parser_entry_t                                        act_entry_r;
+  logic          [EXTRACT_END_W-1:0]                    act_end_r;
 
   // an entry never committed since reset loads as zero
   always_comb begin
@@ -216,7 +219,7 @@ module pzl_parser_config
 
   // entry outputs
   always_comb begin
-    for (int i = 0; i < PARSER_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       o_entries[i]           = entry_data_r[i];
       o_entries[i].valid     = entry_valid_r[i];
       o_steps[i].done        = entry_data_r[i].done;

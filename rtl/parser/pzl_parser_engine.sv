@@ -4,14 +4,15 @@ module pzl_parser_engine
   import pzl_cfg_pkg::*;
   import pzl_parser_pkg::*;
 #(
-    parameter bit APPLY_EXTRACT = 1'b1
+    parameter bit          APPLY_EXTRACT = 1'b1,
+    parameter int unsigned ENTRIES       = PARSER_ENTRIES
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  parser_entry_t [PARSER_ENTRIES-1:0] i_entries,
-    input  step_t         [PARSER_ENTRIES-1:0] i_steps,
-    input  parse_ctx_t                         i_ctx,
-    output parse_ctx_t                         o_ctx
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  parser_entry_t [ENTRIES-1:0] i_entries,
+    input  step_t         [ENTRIES-1:0] i_steps,
+    input  parse_ctx_t                  i_ctx,
+    output parse_ctx_t                  o_ctx
 );
 
   localparam int unsigned STEP_W = $bits(step_t);
@@ -53,10 +54,10 @@ module pzl_parser_engine
   end
 
   // parse TCAM compare
-  logic [PARSER_ENTRIES-1:0] match;
+  logic [ENTRIES-1:0] match;
 
   always_comb begin
-    for (int i = 0; i < PARSER_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       match[i] = i_entries[i].valid
           && (((i_ctx.state ^ i_entries[i].state_value) & i_entries[i].state_mask) == '0)
           && (((lookahead ^ i_entries[i].la_value) & i_entries[i].la_mask) == '0);
@@ -64,11 +65,11 @@ module pzl_parser_engine
   end
 
   // compare register
-  parse_ctx_t                      compare_ctx;
-  parse_ctx_t                      compare_r;
-  slot_kind_e                      compare_kind_r;
-  logic                            compare_live_r;
-  logic       [PARSER_ENTRIES-1:0] match_r;
+  parse_ctx_t               compare_ctx;
+  parse_ctx_t               compare_r;
+  slot_kind_e               compare_kind_r;
+  logic                     compare_live_r;
+  logic       [ENTRIES-1:0] match_r;
 
   always_comb begin
     compare_ctx                = i_ctx;
@@ -92,14 +93,14 @@ module pzl_parser_engine
   end
 
   // first match, lowest index
-  logic [PARSER_ENTRIES-1:0] lower;
-  logic [PARSER_ENTRIES-1:0] onehot;
-  logic                      hit;
+  logic [ENTRIES-1:0] lower;
+  logic [ENTRIES-1:0] onehot;
+  logic               hit;
 
   always_comb begin
-    logic [PARSER_ENTRIES-1:0] prefix;
+    logic [ENTRIES-1:0] prefix;
     prefix = match_r;
-    for (int d = 1; d < PARSER_ENTRIES; d = d * 2) begin
+    for (int d = 1; d < ENTRIES; d = d * 2) begin
       prefix = prefix | (prefix << d);
     end
     lower = prefix << 1;
@@ -109,20 +110,20 @@ module pzl_parser_engine
   assign hit    = |match_r;
 
   // action row of the winner
-  logic     [ PARSER_ENTRIES-1:0][ROW_W-1:0] rows;
+  logic     [        ENTRIES-1:0][ROW_W-1:0] rows;
   logic     [          ROW_W-1:0]            row_sel;
   step_t                                     step_sel;
   extract_t [PARSER_EXTRACTS-1:0]            extract_sel;
 
   always_comb begin
-    for (int i = 0; i < PARSER_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       rows[i] = {i_steps[i], i_entries[i].extract};
     end
   end
 
   pzl_parser_select #(
       .WIDTH(ROW_W),
-      .COUNT(PARSER_ENTRIES)
+      .COUNT(ENTRIES)
   ) u_select (
       .i_onehot(onehot),
       .i_rows  (rows),
