@@ -6,3 +6,4 @@ dv/sva/pzl_ternary_sva.sv
 dv/sva/pzl_salu_sva.sv
 dv/sva/pzl_counter_sva.sv
 dv/sva/pzl_tcam_encoder_sva.sv
+dv/sva/pzl_parser_sva.sv
