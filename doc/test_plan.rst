@@ -394,6 +394,16 @@ the ternary checker follows one entry drawn at every reset.
      - Every packet update and control read takes the pair equal to the
        updates (one packet, its bytes), writes and clears before it applied
        one at a time in slot order, at distances 1 to 4.
+   * - ``pzl_parser``, 2 entries, 1 engine
+     - ``a_parser_order``, ``a_parser_result``
+     - not in ``make formal``: induction, depth 20, over the time limit
+     - a claimed slot is left empty, parse depth held, no extraction
+       enabled
+     - In shallow and deep mode, with packets that finish in the first
+       pass, re-enter or run out of depth, every slot leaves exactly once,
+       in arrival order, with its tag, exactly 4 (shallow) or 10 (deep)
+       clocks after it arrived, and every packet leaves with its parse
+       result. At full size the same checker binds with 18 and 38 clocks.
 
 The ternary job has no answer yet. At depth 8 the solver found no
 counterexample in the clocks it finished, but the last clock (a lookup in
@@ -408,7 +418,24 @@ arrays have no reset. The SALU checker compares the loop's input row and the
 control reads with the in-order model, and takes a packet's new row from the
 loop's own result, so the cell arithmetic is checked by the ``salu`` bench
 and not by the proof. The counter checker computes the sums itself. The
-meters, the parser and the exact-match table have no proof yet.
+meters, the parser and the exact-match table have no proof in ``make formal``
+yet.
+
+The parser job is kept out of ``formal/`` because it takes about 12
+minutes of processor time, against a limit of 5. At depth 20 both the base
+case and the induction passed, but at depth 12 the induction step fails from
+an unreachable state, and no depth in between was tried. The checker runs in
+every parser and top-level simulation.
+
+The parser proof runs at one engine and two entries, where a re-entry
+returns to the engine input 4 clocks after its claim and meets fresh slots
+on either side. A packet is reduced to its kind, its next-table field as the
+tag and its first eight header bytes, with the rest of the slice and the PHV
+zero. The ring may commit any entry, so the solver chooses which packets
+finish, re-enter, miss or run short, but no entry enables an extraction.
+A short header is then found from the advance alone, and the extraction
+datapath and its reach are checked by the ``parser`` benches and not by the
+proof.
 =======
 Coverage
 ========
