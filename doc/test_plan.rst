@@ -221,7 +221,7 @@ Unit benches
      - the reference model against hand-computed values
 
 Formal proofs
-======
+=============
 
 ``make formal`` runs the SymbiYosys jobs in ``formal/``, two at a time, each
 under a limit of 600 seconds, and prints one line per property. A property
@@ -416,6 +416,16 @@ the ternary checker follows one entry drawn at every reset.
        such entry (ways before stash). This covers a cuckoo move: the key is
        found in every clock before, between and after its copy and the
        overwrite of its old place.
+   * - ``pzl_parser``, 2 entries, 1 engine
+     - ``a_parser_order``, ``a_parser_result``
+     - not in ``make formal``: induction, depth 20, over the time limit
+     - a claimed slot is left empty, parse depth held, no extraction
+       enabled
+     - In shallow and deep mode, with packets that finish in the first
+       pass, re-enter or run out of depth, every slot leaves exactly once,
+       in arrival order, with its tag, exactly 4 (shallow) or 10 (deep)
+       clocks after it arrived, and every packet leaves with its parse
+       result. At full size the same checker binds with 18 and 38 clocks.
 
 The ternary job has no answer yet. At depth 8 the solver found no
 counterexample in the clocks it finished, but the last clock (a lookup in
@@ -449,6 +459,7 @@ the elapsed time, which the ``meter`` bench checks against the exact update.
 The job reads the design with ``SYNTHESIS`` defined, because the meter's own
 assertions on the refill terms and the capped buckets do not hold for the
 stand-ins.
+
 The exact-match checker keeps a shadow of the ways and the stash. A way write
 enters the shadow two clocks late, in the compare clock of a lookup issued
 with it, and a stash write in its own compare clock, so each lookup is
@@ -461,7 +472,22 @@ are limited to four values in the proof because with free 128-bit keys the
 last clock alone ran for minutes. The action fields and valid bits stay
 free. The ``exact`` bench makes about 1,800 moves per run with the checker
 bound.
-=======
+
+The parser job is kept out of ``formal/`` because it takes about 12
+minutes of processor time, against a limit of 5. At depth 20 both the base
+case and the induction passed, but at depth 12 the induction step fails from
+an unreachable state, and no depth in between was tried. The checker runs in
+every parser and top-level simulation.
+
+The parser proof runs at one engine and two entries, where a re-entry
+returns to the engine input 4 clocks after its claim and meets fresh slots
+on either side. A packet is reduced to its kind, its next-table field as the
+tag and its first eight header bytes, with the rest of the slice and the PHV
+zero. The ring may commit any entry, so the solver chooses which packets
+finish, re-enter, miss or run short, but no entry enables an extraction.
+A short header is then found from the advance alone, and the extraction
+datapath and its reach are checked by the ``parser`` benches and not by the
+proof.
 Coverage
 ========
 
