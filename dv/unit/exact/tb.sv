@@ -1006,6 +1006,23 @@ module tb;
     push_ctrl(OP_READ, TBL_ACTION_DATA, 42, random_data());
     drain();
 
+    // the drain clock's write to another table carries nonzero data, which the row must not take
+    push_ctrl(OP_WRITE, TBL_ACTION_DATA, 43, random_data());
+    push_ctrl(OP_WRITE, TBL_ACTION_DATA, 44, random_data());
+    drain();
+    do begin
+      w = $urandom_range(1);
+      r = $urandom_range(EXACT_ROWS - 1);
+    end while (!sw_row[w][r][0].valid);
+    push_ctrl(OP_READ_CLEAR, TBL_ACTION_DATA, 43, random_data());
+    write_row(w, r);
+    push_ctrl(OP_READ_CLEAR, TBL_ACTION_DATA, 44, random_data());
+    push(ctrl_slot(OP_WRITE, TBL_EXACT, 5, random_data(), STAGE_ID + 1));
+    drain();
+    push_ctrl(OP_READ, TBL_ACTION_DATA, 43, random_data());
+    push_ctrl(OP_READ, TBL_ACTION_DATA, 44, random_data());
+    drain();
+
     // an action-data row and an instruction chunk that a resident key uses
     void'(resident.first(vkey));
     while (resident[vkey] < 0) void'(resident.next(vkey));
