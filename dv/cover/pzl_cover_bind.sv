@@ -22,14 +22,17 @@ bind pzl_stage_decode pzl_cover_flip u_cover (
     .i_pkt  (in_slot.kind == SLOT_PKT)
 );
 
-bind pzl_ternary pzl_cover_ternary u_cover (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_look       (i_look),
-    .i_chained    (i_chained),
-    .i_half_match (|(even_match ^ odd_match)),
-    .i_multi_match(!$onehot0(match)),
-    .i_ctrl_write (i_ctrl && i_ctrl_write)
+bind pzl_ternary pzl_cover_ternary #(
+    .PAIRS(PAIRS),
+    .PARTS(TERN_PARTS)
+) u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_look      (i_look),
+    .i_chained   (i_chained),
+    .i_even_match(even_match),
+    .i_odd_match (odd_match),
+    .i_ctrl_write(i_ctrl && i_ctrl_write)
 );
 
 bind pzl_exact pzl_cover_exact u_cover (

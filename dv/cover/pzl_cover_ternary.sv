@@ -1,18 +1,45 @@
-module pzl_cover_ternary (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_look,
-    input logic i_chained,
-    input logic i_half_match,
-    input logic i_multi_match,
-    input logic i_ctrl_write
+module pzl_cover_ternary
+  import pzl_cfg_pkg::*;
+#(
+    parameter int unsigned PAIRS = TERN_ENTRIES / 2,
+    parameter int unsigned PARTS = 4
+) (
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_look,
+    input logic                        i_chained,
+    input logic [PAIRS-1:0][PARTS-1:0] i_even_match,
+    input logic [PAIRS-1:0][PARTS-1:0] i_odd_match,
+    input logic                        i_ctrl_write
 );
 
+  // whole-entry matches of the lookup clock
+  logic [PAIRS-1:0] even_all;
+  logic [PAIRS-1:0] odd_all;
+  logic             half_match;
+  logic             multi_match;
+
+  always_comb begin
+    int unsigned hits;
+    hits = 0;
+    for (int p = 0; p < PAIRS; p++) begin
+      even_all[p] = &i_even_match[p];
+      odd_all[p]  = &i_odd_match[p];
+      if (i_chained) begin
+        hits += 32'(even_all[p] && odd_all[p]);
+      end else begin
+        hits += 32'(even_all[p]) + 32'(odd_all[p]);
+      end
+    end
+    half_match  = |(even_all ^ odd_all);
+    multi_match = hits > 1;
+  end
+
   c_ternary_chained_half_match :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_look && i_chained && i_half_match);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_look && i_chained && half_match);
 
   c_ternary_several_matches :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_look && i_multi_match);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_look && multi_match);
 
   c_ternary_write_beside_lookup :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_look && i_ctrl_write);
