@@ -117,10 +117,9 @@ checker are in `tools/` (see `tools/README.rst`).
 | Coverage of `rtl/`, every test merged | 90 % of lines and of branches, every cover point hit | not measured: the top-level coverage build had not finished compiling; unit benches only so far (see Known issues) | `make coverage` |
 | Top-level coverage build | whole CI run within 30 minutes | verilation 215 s of CPU, 202 MB of C++ in 588 files, largest file 26.5 MB (test module, compiled unoptimized); C++ compile not finished on a machine at load 40 to 75 | `make coverage` |
 | Unit-bench coverage builds | | 3 to 150 s of CPU each | `make coverage` |
-| Mutants | every row killed, at most 2 waived | 68 rows: 63 killed, 5 waived as equivalent (three of them proved) | `make mutants` |
 | Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
 | Verilation of the top-level testbench | | 353 s with optimization, one build for every top-level test | `make vl-test` |
-| Mutants | every row killed or proved equivalent, at most 2 waived | 80 rows after M26, M51 and M52 left. Before the stage rework merged: 56 rows of the unit benches, 54 killed and M30 and M70 waived; M46 proved equivalent with eqy. After it: M25, M81 and M82 killed, M79, M80 and M83 survived, M75 to M78 not judged because the SALU bench does not build. Not run: the 12 older rows on top-level tests (killed on earlier RTL) and the eqy proofs of M11 and M54 | `make mutants` (its runner `dv/mutants/run.py`, given row ids) |
+| Mutants | every row killed or proved equivalent, at most 2 waived | not met. 80 rows in the run, 78 after M36 and M37 left (their lines are gone). Of the 62 rows on unit benches, 61 were killed (M75 to M78 and M83 among them) and M70 was waived. M46 proved equivalent with eqy in 12 minutes. M54 undecided: its proof was stopped after 11 minutes still partitioning stage indices 0 and 1 of 12. M11 undecided: its proof reached the runner's 40-minute limit still partitioning. The 14 rows on top-level tests did not build in the run (the testbench's ternary cover binding named a removed signal, since repaired); M79 (now on `top_stateful_idle`) and M80 (now on `top_counters_meters`) then ran alone and were killed. Not rerun: M47 to M50, M53 and M62 to M68. The unit-bench rows took 10 minutes of the run at 8 jobs | `make mutants` (its runner `dv/mutants/run.py`, given row ids) |
 
 The synthesis margins are the synthesis tool's own estimate of the layout.
 `make synth` runs its units one at a time, because the stage and the top each
@@ -204,33 +203,33 @@ reset.
 
 ## Known issues
 
-- Mutants M30 and M70 are waived, with their reasons in
-  `dv/mutants/waived.tsv`. M30 builds a byte slot past the last byte container
-  whose two write flags are driven in parallel with the first half-word
-  slot's own from the same logic, so they agree from the first reset clock;
-  eqy cannot read the doubly driven bits. M70 widens the range check of the
-  staging read guard in the command block, which the control registers never
-  exercise; eqy cuts the design at the guarded index and reports the guard
-  alone as different.
-- M11 and M54 are listed as equivalent in `dv/mutants/equivalent.tsv`, but
-  their eqy proofs have not been run (M54 is proved at each of the twelve
-  stage indices). `make mutants` fails on them until they are proved. M46 was
-  proved in about 10 minutes.
-- The rows of the top-level tests (M47 to M50, M53, M62 to M68) have not been
-  run again since the header hold was added.
-- Mutant M83 survives `exact`: the action-data write register also loads on a
-  control write to another table. Mutants M79 and M80, in the meter color and
-  meter read-data timing of the stage output merge, survive
-  `top_dependencies`, whose programs use no meter. No test or proof covers
-  these three yet.
-- The SALU unit bench does not build since the reworked SALU loop merged
-  (`dv/sva/pzl_salu_sva.sv` binds a signal `row_new` that the loop no longer
-  has), so rows M75 to M78 could not be judged.
-- Rows M26, M51 and M52 left the mutant table because their lines are gone
-  (the shared action-data write register and the stage's output merge module).
-  The new output select of the VLIW slots has no mutant row yet, and M25 has
-  not been run again since its line now drives only the hold of the deferred
-  clears.
+- `make mutants` does not pass yet, and its time does not fit the CI run.
+  M54 is proved at each of the twelve stage indices, and after 11 minutes
+  eqy was still partitioning the first two, so the proof alone would take
+  well over an hour at two indices at a time.
+  M11 reached the runner's 40-minute limit with eqy still partitioning the
+  deparser, so it is undecided too.
+- The rows of the top-level tests (M47 to M50, M53 and M62 to M68) have not
+  been run again since the header hold was added. In the last `make mutants`
+  run they did not build, because the ternary cover binding still named the
+  match vector that the reworked ternary compare removed.
+- M79 and M80 were judged outside `make mutants`, which ran them before the
+  cover binding was repaired. Against `top_stateful_idle` and
+  `top_counters_meters` both were killed, and the two tests pass on the
+  unchanged design.
+- Mutant M70 is waived, with its reason in `dv/mutants/waived.tsv`. It widens
+  the range check of the staging read guard in the command block, which the
+  control registers never exercise; eqy cuts the design at the guarded index
+  and reports the guard alone as different.
+- Mutant M30 is now killed, but only by the VLIW slot assertion
+  `a_over_data_quiet` in the extra byte slot that the fault builds past the
+  last container, whose laid-over inputs are read past their arrays. The
+  `vliw` bench sees no data mismatch. Its waiver in `dv/mutants/waived.tsv`
+  still stands for the case that the assertion changes.
+- Rows M26, M36, M37, M51 and M52 left the mutant table because their lines
+  are gone (the shared action-data write register, the ternary part compare
+  and the stage's output merge module). The new output select of the VLIW
+  slots and the reworked ternary compare have no mutant rows yet.
 - The whole design is timed unit by unit, not at once: each unit is timed
   against the port budgets of `syn/pzl.sdc`, and the top sees the stages and
   parser units as black boxes. Every field of the stage bus leaves a flop,
