@@ -119,7 +119,7 @@ checker are in `tools/` (see `tools/README.rst`).
 | Unit-bench coverage builds | | 3 to 150 s of CPU each | `make coverage` |
 | Coverage run of every test in Verilator | within 30 minutes | not met: the 21 unit-bench builds took 14 minutes and their 33 tests pass with coverage; the top-level coverage build was stopped after 45 minutes of compiling (about 100 CPU-minutes in all); no coverage figure | `make coverage` |
 | Verilation of the top-level testbench | | 353 s with optimization, one build for every top-level test | `make vl-test` |
-| Mutants | every row killed or proved equivalent, at most 2 waived | not met. 80 rows in the run, 78 after M36 and M37 left (their lines are gone). Of the 62 rows on unit benches, 61 were killed (M75 to M78 and M83 among them) and M70 was waived. M46 proved equivalent with eqy in 12 minutes. M54 undecided: its proof was stopped after 11 minutes still partitioning stage indices 0 and 1 of 12. M11 undecided: its proof reached the runner's 40-minute limit still partitioning. The 14 rows on top-level tests did not build in the run (the testbench's ternary cover binding named a removed signal, since repaired); M79 (now on `top_stateful_idle`) and M80 (now on `top_counters_meters`) then ran alone and were killed. Not rerun: M47 to M50, M53 and M62 to M68. The unit-bench rows took 10 minutes of the run at 8 jobs | `make mutants` (its runner `dv/mutants/run.py`, given row ids) |
+| Mutants | every row killed or proved equivalent, at most 2 waived | not met. 80 rows in the run, 78 after M36 and M37 left (their lines are gone). The run ended with 60 killed, 1 proved equivalent, 1 waived and 18 failed, in 40 minutes at 8 jobs. Of the 61 rows run on unit benches, 60 were killed (M75 to M78 and M83 among them) and M70 was waived. M46 proved equivalent with eqy in 12 minutes. M54 undecided: its proof was stopped after 11 minutes still partitioning stage indices 0 and 1 of 12. M11 undecided: its proof reached the runner's 40-minute limit still partitioning. The 14 rows on top-level tests did not build in the run (the testbench's ternary cover binding named a removed signal, since repaired); M79 (now on `top_stateful_idle`) and M80 (now on `top_counters_meters`) then ran alone and were killed. Not rerun: M47 to M50, M53 and M62 to M68. The unit-bench rows took 10 minutes of the run | `make mutants` (its runner `dv/mutants/run.py`, given row ids) |
 
 The synthesis margins are the synthesis tool's own estimate of the layout.
 `make synth` runs its units one at a time, because the stage and the top each
