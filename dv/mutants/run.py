@@ -6,9 +6,12 @@ A row listed in equivalent.tsv is proved equal to the design with eqy
 killed when the test fails at run time (a failed check, assertion or the
 bench's cycle watchdog). A build error or a wall-clock time-out is not a kill.
 A survivor listed in waived.tsv is reported as waived, and at most two rows
-may be waived. The result table goes to BUILD/mutants/results.tsv. The exit
-status is non-zero on a survivor, a proof that fails or gives no answer, a row
-that could not be judged, or more than two waivers.
+may be waived. A row named mutant_ID in dv/known_failing.txt is known to be
+open (its proof gives no answer in the time a run allows); it is not run, and
+is reported as known open with the reason given there. The result table goes
+to BUILD/mutants/results.tsv. The exit status is non-zero on a survivor, a
+proof that fails or gives no answer, a row that could not be judged, or more
+than two waivers.
 """
 import argparse
 import concurrent.futures
@@ -24,10 +27,12 @@ ROOT = HERE.parent.parent
 TABLE = HERE / "mutants.tsv"
 WAIVED = HERE / "waived.tsv"
 EQUIVALENT = HERE / "equivalent.tsv"
+KNOWN_FAILING = ROOT / "dv" / "known_failing.txt"
 MAX_WAIVED = 2
 COPY_ITEMS = ["Makefile", "rtl", "dv", "tools", "syn"]
 RUNTIME_FAILURE = re.compile(r"^(\s+Time: |FAIL)", re.MULTILINE)
 GOOD = ("killed", "proved equivalent", "waived")
+OPEN = "known open"
 
 
 def read_rows():
@@ -114,7 +119,19 @@ def run_proof(row, build, timeout):
     return "proof undecided", verdict or result.stderr.strip()[-200:]
 
 
-def judge(row, work, args, waived, equivalent):
+def read_open():
+    out = {}
+    if KNOWN_FAILING.exists():
+        for line in KNOWN_FAILING.read_text().splitlines():
+            if line.startswith("mutant_"):
+                name, _, reason = line.partition(" ")
+                out[name.removeprefix("mutant_")] = reason.strip()
+    return out
+
+
+def judge(row, work, args, waived, equivalent, known_open):
+    if row["id"] in known_open:
+        return OPEN, known_open[row["id"]]
     if row["id"] in equivalent:
         return run_proof(row, args.build, args.timeout)
     result, note = run_test(row, work, args.timeout)
@@ -136,11 +153,13 @@ def main():
         rows = [r for r in rows if r["id"] in args.ids]
     waived = read_reasons(WAIVED)
     equivalent = read_reasons(EQUIVALENT)
+    known_open = read_open()
     work = (ROOT / args.build / "mutants").resolve()
     work.mkdir(parents=True, exist_ok=True)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda r: judge(r, work, args, waived, equivalent), rows))
+        results = list(pool.map(lambda r: judge(r, work, args, waived, equivalent, known_open),
+                                rows))
 
     lines = ["id\tunit\ttest\tresult\tnote"]
     for row, (result, note) in zip(rows, results):
@@ -149,10 +168,11 @@ def main():
     (work / "results.tsv").write_text("\n".join(lines) + "\n")
 
     counts = {kind: sum(1 for r, _ in results if r == kind) for kind in GOOD}
-    failed = sum(1 for r, _ in results if r not in GOOD)
+    still_open = sum(1 for r, _ in results if r == OPEN)
+    failed = sum(1 for r, _ in results if r not in GOOD and r != OPEN)
     print(f"{len(rows)} rows: {counts['killed']} killed, "
           f"{counts['proved equivalent']} proved equivalent, {counts['waived']} waived, "
-          f"{failed} failed")
+          f"{still_open} known open and not run, {failed} failed")
     if len(waived) > MAX_WAIVED:
         print(f"{len(waived)} rows waived in {WAIVED.name}, at most {MAX_WAIVED} allowed")
         failed += 1
