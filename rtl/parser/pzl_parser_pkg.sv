@@ -5,7 +5,6 @@ package pzl_parser_pkg;
   import pzl_cfg_pkg::*;
 
   localparam int unsigned NUM_ENGINES = 8;
-  localparam int unsigned ENTRY_IDX_W = $clog2(PARSER_ENTRIES);
   localparam int unsigned LA_BYTES = LOOKAHEAD_W / 8;
 
   // offsets reach the byte count, 256 at most
@@ -19,9 +18,6 @@ package pzl_parser_pkg;
 
   // re-entry path, from the tail register to the engine 0 input
   localparam int unsigned REENTRY_REGS = 3;
-
-  // delay line for one-pass slots in deep mode
-  localparam int unsigned HOLD_REGS = PARSER_LAT_DEEP - PARSER_LAT_SHALLOW;
 
   // extractions of a committed transition, applied one engine later
   typedef struct packed {
