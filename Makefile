@@ -71,9 +71,26 @@ elab:
 
 # tests
 
+# A top-level simulation peaks at about 4 GB, and 7 GB with the formal checkers bound,
+# so top-level tests run as many at a time as the memory holds, the longest first.
+TOP_MEM_KB ?= 4500000
+SVA_MEM_KB ?= 8000000
+mem_jobs = $(shell awk -v per=$(1) -v cores=$(NPROC) \
+  '/^MemTotal/ { n = int($$2 / per); if (n < 1) n = 1; if (n > cores) n = cores; print n }' /proc/meminfo)
+TOP_JOBS ?= $(call mem_jobs,$(TOP_MEM_KB))
+SVA_JOBS ?= $(call mem_jobs,$(SVA_MEM_KB))
+SVA_TESTS := $(filter %_sva,$(TESTS))
+LONG_TESTS := $(filter top_sat_% top_random_program_% top_parser_rewrite% top_reset_traffic% \
+  top_errors top_err_clear_race,$(TESTS))
+TOP_TESTS := $(LONG_TESTS) $(filter-out $(LONG_TESTS) $(SVA_TESTS),$(filter top_%,$(TESTS)))
+UNIT_TESTS := $(filter-out top_%,$(TESTS))
+
 test:
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -j$(NPROC) $(TESTS:%=$(BUILD)/test/%.rc)
+	@$(MAKE) --no-print-directory -j$(NPROC) $(UNIT_TESTS:%=$(BUILD)/test/%.rc)
+	@echo "top-level tests, $(TOP_JOBS) at a time, then those with the formal checkers, $(SVA_JOBS) at a time"
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) $(TOP_TESTS:%=$(BUILD)/test/%.rc)
+	@$(MAKE) --no-print-directory -j$(SVA_JOBS) $(SVA_TESTS:%=$(BUILD)/test/%.rc)
 	@dv/test_summary.sh $(BUILD)/test dv/known_failing.txt $(TESTS)
 
 run-one:
@@ -238,7 +255,7 @@ formal:
 
 mutants:
 	@test -f dv/mutants/run.py || { echo "mutants: no mutant runner (dv/mutants/run.py)"; exit 1; }
-	python3 dv/mutants/run.py --build $(BUILD) --jobs $(NPROC)
+	python3 dv/mutants/run.py --build $(BUILD) --jobs $(TOP_JOBS)
 
 
 clean:

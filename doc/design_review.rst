@@ -313,8 +313,11 @@ failing case, its severity, the fix, and the test or run that covers it.
        values is registered a clock earlier. The stage ports have budgets
        that add up to one period with a wire allowance.
      - ``vliw`` unit bench (base, previous-stage and laid-over values);
-       ``top_dependencies``, ``top_latency``, ``top_reads``. The timing of the
-       joined netlists (``make boundary-timing``) has not been run yet.
+       ``top_dependencies``, ``top_latency``, ``top_reads``. Open: in
+       ``make synth`` the stage misses its output budget by 132 ps (stage 0)
+       and 68 ps (stage 1) from the action-input tap register, and
+       ``make boundary-timing`` gave no usable figure, because the joined
+       netlists carry no buffer trees.
    * - B-1
      - A meter read returning through later stages is overwritten by the
        meter of every later stage, if the read flag is not limited to the
@@ -356,16 +359,16 @@ failing case, its severity, the fix, and the test or run that covers it.
      - timing
      - The op is decoded a clock early into one-hot result groups, so the
        sum and the carry pass a single and-or level.
-     - ``vliw`` and ``vliw_s2`` unit benches; the stage synthesis has not been
-       run on this design yet.
+     - ``vliw`` and ``vliw_s2`` unit benches; ``make synth`` of the stage,
+       whose latest paths are now elsewhere (row B-0).
    * - B-6
      - Found in synthesis. One write-data register drove the pins of the
        action-data RAM and of all 14 instruction RAMs (about 30 macro pins).
      - timing
      - Each RAM has a write-data register of its own, loaded only for its own
        control write, so synthesis keeps the copies apart.
-     - ``top_reads``; the stage synthesis has not been run on this design
-       yet.
+     - ``top_reads``; ``make synth`` of the stage, whose latest paths are
+       elsewhere (row B-0).
    * - D-10
      - Found in synthesis of the ternary block alone. The compare clock held
        the chained key select, the 160-bit reduction of every row and the

@@ -231,9 +231,13 @@ fails the target. Each job is a small harness that drives the unit's inputs
 freely, assumes only the rules that its neighbours keep (listed below), and
 asserts reset in the first clock. The properties themselves are the
 concurrent assertions of the checker modules in ``dv/sva/``, each a clocked
-assertion of one expression, so the proof and every simulation read the same
+assertion of one expression, so the proof and the simulations read the same
 text. The checkers are bound to their units and listed in the unit benches'
-file lists and in ``dv/tb/top_tb.f``.
+file lists and in ``dv/tb/top_sva_tb.f``, which the top-level tests named
+``*_sva`` use (``top_l2l3_sva``, ``top_deep_parse_sva``,
+``top_counters_meters_sva``, ``top_salu_distances_sva``). The other top-level
+tests run without them, because they double a top-level run's time and add
+about 3 GB.
 
 A proof by induction holds for every reachable state. A bounded proof of depth
 *N* holds for every input sequence of *N* clocks that starts in reset. The
@@ -433,7 +437,8 @@ clock 3 behind two control slots) was stopped undecided after 8 minutes.
 The job stops at its own timeout of 420 seconds and is listed in
 ``dv/known_failing.txt``. A run with the written entries limited to a window
 of four was no faster. The encoder is proved for all 256 entries on its own,
-and the ternary assertions run in every simulation.
+and the ternary assertions run in the ternary benches and the ``*_sva``
+top-level tests.
 
 The SALU and counter checkers learn a row from its first access, because the
 arrays have no reset. The SALU checker compares a slot one clock after the

@@ -33,6 +33,13 @@ TEST.counter_s2 := dv/unit/counter/counter.f tb 2
 TEST.gateway := dv/unit/gateway/gateway.f tb 1
 TEST.gateway_s2 := dv/unit/gateway/gateway.f tb 2
 TOP_FILES := dv/tb/top_tb.f
+# the formal checkers of dv/sva, bound into the whole top; they double the run time and
+# add about 3 GB, so the top-level tests below carry them and the rest do not
+TOP_SVA_FILES := dv/tb/top_sva_tb.f
+TEST.top_l2l3_sva := $(TOP_SVA_FILES) tb 1 -initreg random:1 +TEST=l2l3 +seed=1
+TEST.top_deep_parse_sva := $(TOP_SVA_FILES) tb 1 -initreg random:1 +TEST=deep_parse +seed=1
+TEST.top_counters_meters_sva := $(TOP_SVA_FILES) tb 1 -initreg random:1 +TEST=counters_meters +seed=1
+TEST.top_salu_distances_sva := $(TOP_SVA_FILES) tb 1 -initreg random:1 +TEST=salu_distances +seed=1
 TEST.top_l2l3 := $(TOP_FILES) tb 1 -initreg random:1 +TEST=l2l3 +seed=1
 TEST.top_deep_parse := $(TOP_FILES) tb 1 -initreg random:1 +TEST=deep_parse +seed=1
 TEST.top_short := $(TOP_FILES) tb 1 -initreg random:1 +TEST=short +seed=1

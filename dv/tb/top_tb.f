@@ -1,4 +1,3 @@
 -f rtl/pzl_top.f
 -f dv/tb/tb.f
--f dv/sva/sva.f
 -f dv/cover/cover.f

@@ -1,0 +1,2 @@
+-f dv/tb/top_tb.f
+-f dv/sva/sva.f
