@@ -16,7 +16,8 @@ module pzl_ingress_formal
     input logic      [          3:0] i_first_table,
     input logic                      i_ctrl_req_valid,
     input ctrl_req_t                 i_ctrl_req,
-    input logic                      i_claim
+    input logic                      i_claim,
+    input logic                      i_setting_hold
 );
 
   logic                      o_hdr_ready;
