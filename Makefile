@@ -244,7 +244,7 @@ gate: $(BUILD)/pnr/$(GATE_UNIT)/equiv.done
 
 FORMAL_JOBS := $(wildcard formal/*.sby)
 # jobs at once and the limit of each in seconds
-FORMAL_PAR ?= 2
+FORMAL_PAR ?= 4
 FORMAL_LIMIT ?= 600
 
 formal:
