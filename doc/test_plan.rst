@@ -223,7 +223,7 @@ Unit benches
 Formal proofs
 =============
 
-``make formal`` runs the SymbiYosys jobs in ``formal/``, two at a time, each
+``make formal`` runs the SymbiYosys jobs in ``formal/``, four at a time, each
 under a limit of 600 seconds, and prints one line per property. A property
 passes only when its job ends in PASS and the property's own status is PASS.
 A failure, an undecided induction, a missing status or a job over its limit
