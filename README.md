@@ -107,8 +107,8 @@ described in `tools/README.rst`.
 | Layout of every unit, both corners, routed netlist proved equal | every unit | 5 of 14 units (see Layout) | `make pnr` |
 | Formal proofs | every property proved, bounded depth stated | 10 jobs: the AXI4-Lite slave, digest FIFO, digest stream, ingress and ternary encoder proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12; ternary block not decided at depth 8 (known failing). The parser is proved by induction at depth 20 outside `make formal`, in about 12 minutes | `make formal` |
 | Coverage of `rtl/`, every test merged | 90 % of lines and of branches, every cover point hit | not measured for the whole suite: the top-level coverage build has not finished compiling. Unit benches only (25 runs): 1,645 of 1,835 lines (89.6 %) and 462 of 529 branches (87.3 %) of the files they reach | `make coverage` |
-| Mutants | every row killed, at most 2 waived | MUTANT_FIGURE | `make mutants` |
-| Whole CI run (`.ci/run`) on 8 cores | under 60 minutes | CI_FIGURE | `.ci/run` |
+| Mutants | every row killed, at most 2 waived | 78 rows. The 63 rows on unit benches, run alone: 60 killed, M46 proved equivalent by eqy, M70 waived, M11 known open (its eqy proof gives no answer in a run's time, not run). The 15 rows on top-level tests: M79 and M80 killed when run alone; M54 known open like M11; M47 to M50, M53 and M62 to M68 were killed on earlier RTL and are judged again by each CI run | `make mutants` |
+| Whole CI run (`.ci/run`) on 8 cores | under 60 minutes | not met. One run from a clean clone: lint 203 s, elab 7 s, test 3,348 s (78 passed, 0 failed; top-level tests five at a time for memory, and the first 25 minutes shared the machine with other runs); formal and mutants were stopped in that run and measured apart: formal 840 s at two jobs on a loaded machine, now four at a time; the 63 unit-bench mutant rows took about 10 minutes at two jobs, and the top-level rows are bound by `top_errors` (746 s) in three waves. Expected total about 95 minutes | `.ci/run` |
 
 Synthesis margins are the synthesis tool's own estimate of the layout. The
 tool spends spare time on area, so a margin of a few picoseconds is what it
@@ -212,7 +212,9 @@ Targets not met:
   compiled without optimization, because the inline tasks of the error and
   reset tests form one C++ function of about 350,000 lines. None of the 28
   cover points of the test plan has been counted.
-- The whole CI run takes longer than 60 minutes (see Measured results).
+- The whole CI run takes longer than 60 minutes (see Measured results). The
+  test target alone takes about 56 minutes, because a top-level simulation
+  peaks at about 4 GB and only five fit the memory at once.
 
 Checks that do not pass or are partial:
 - The ternary proof is not decided within its time limit (bounded, depth 8)
