@@ -926,7 +926,7 @@ Coverage
 
 ``make coverage`` runs the CI list (``CI_TESTS`` in ``dv/tests.mk``, or where
 none is defined every unit bench and each top-level test at its first seed)
-in Verilator, with line and branch coverage of ``rtl/`` and the cover points
+in Verilator, all but its checker-bound copy ``top_l2l3_ci_sva``, with line and branch coverage of ``rtl/`` and the cover points
 below. It merges the runs and prints line and branch coverage per file, per
 unit (folder of ``rtl/``) and in total, then every cover point with its hit
 count. It fails if either total is below 90 %, if a cover point is never hit
@@ -934,6 +934,14 @@ or is missing from the data, or if a test fails that is not listed in
 ``dv/known_failing.txt`` or ``dv/vl_known_failing.txt``. The simulation
 models of the RAM macros are left out of the figures. A line or branch point
 counts as hit when any instance in any test hit it.
+
+``top_l2l3_ci_sva`` is left out of the coverage run because it adds no
+point: it runs the same lines of ``rtl/`` as ``top_l2l3_ci``, its checkers
+sit in ``dv/``, where no coverage is counted, and the cover points are bound
+into both builds. It still runs in ``make test`` in the simulator. Its
+top-level build alone took about 570 s of processor time in a two-core
+coverage run, a tenth of that run. ``make coverage VL_TESTS=top_l2l3_ci_sva``
+runs it in Verilator.
 
 Every exclusion is a line range, or one branch arm on it, in
 ``dv/coverage_exclusions.txt`` with its reason. Only code that no legal
@@ -960,9 +968,9 @@ that block's model and its counters.
 Builds and runs share the job slots of one make. As in ``make test``, there
 are as many slots as cores the process may use, fewer where the memory free
 at the start cannot hold 1.2 GB for each (``VL_JOB_KB``). The top-level
-builds start first. The checker-bound top level differs from the plain one
-only in the units that carry checkers, so it is built after the plain one and
-takes every other block from ccache. A unit bench runs for seconds, so its
+builds start first. When both are asked for, the checker-bound top level is
+built after the plain one and takes from ccache the blocks that carry no
+checker. A unit bench runs for seconds, so its
 evaluation code is compiled without optimization, except in the parser and
 exact-match benches (``VL_OPT_TESTS``), whose runs would then take several
 times as long. ``make vl-test-cost`` writes the processor time and peak memory

@@ -161,8 +161,12 @@ VL_KNOWN = $(BUILD)/vl_known_failing.txt
 vl_known = cat dv/known_failing.txt dv/vl_known_failing.txt > $(VL_KNOWN)
 
 # the list that CI runs, or where none is defined every unit bench and each top-level test
-# at its first seed
-VL_TESTS ?= $(if $(CI_TESTS),$(CI_TESTS),$(filter-out top_%_s2 top_%_s3 top_%_s4 top_%_sva,$(TESTS)))
+# at its first seed. The checker-bound copy of the CI list is left out: it runs the same
+# lines of rtl/ as its plain test, its checkers sit in dv/, where no coverage is counted, and
+# make test runs it in the simulator. Its own top-level build took about 570 s of processor
+# time in a two-core coverage run. VL_TESTS=top_l2l3_ci_sva runs it here.
+VL_TESTS ?= $(if $(CI_TESTS),$(filter-out %_sva,$(CI_TESTS)),$(filter-out top_%_s2 top_%_s3 top_%_s4 \
+  top_%_sva,$(TESTS)))
 
 vl_needed = $(sort $(foreach t,$(VL_TESTS),$(call vl_build,$(t))))
 vl_free_gb = $$(awk '/^MemAvailable/ { printf "%.1f", $$2 / 1048576 }' /proc/meminfo)
