@@ -91,11 +91,12 @@ TOP_SVA_FILES := dv/tb/top_sva_tb.f
 TOP_FULL_TESTS := $(patsubst TEST.%,%,$(filter TEST.top_%,$(.VARIABLES)))
 $(foreach t,$(TOP_FULL_TESTS),$(eval TEST.$(t)_sva := $(TOP_SVA_FILES) $(wordlist 2,$(words $(TEST.$(t))),$(TEST.$(t)))))
 
-# Top-level tests at a CI length: the same test and seed with less traffic, every
-# check as in the full test, and a watchdog near twice the length
+# Top-level tests at a CI length: the same test and seed with less traffic or fewer
+# repetitions of a check, every kind of check of the full test, and a watchdog near
+# twice the length
 TEST.top_l2l3_ci := $(TEST.top_l2l3) +packets=1500 +max_cycles=60000
 TEST.top_deep_parse_ci := $(TEST.top_deep_parse) +packets=1200 +max_cycles=60000
-TEST.top_errors_ci := $(TEST.top_errors) +no_saturation +max_cycles=250000
+TEST.top_errors_ci := $(TEST.top_errors) +no_saturation +short_unclaimed +max_cycles=130000
 TEST.top_random_program_ci := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s1)) +rp_packets=250 +max_cycles=200000
 TEST.top_random_program_ci_s3 := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s3)) +rp_packets=250 +max_cycles=200000
 TEST.top_reset_traffic_ci := $(TEST.top_reset_traffic) +rp_packets=200

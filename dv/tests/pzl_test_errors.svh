@@ -7,6 +7,7 @@ localparam int unsigned EhBadCmdRow = 5;
 localparam int unsigned EhBadCmdAdRow = 3000;
 
 bit          eh_watch = 1'b0;
+bit          eh_short = 1'b0;
 bit          eh_traffic = 1'b0;
 longint      eh_unclaimed_sent = 0;
 longint      eh_bad_hdr_sent = 0;
@@ -211,17 +212,25 @@ function automatic bit eh_stash_free(int unsigned stage, int unsigned addr);
   return !entry.valid;
 endfunction
 
-// rows that a command past the end could reach if its address were cut, and the commands
+// rows that a command past the end could reach if its address were cut, and the commands. A
+// short run takes the first address past the end in every stage, and the one aliasing a row in
+// the middle in its first stage but the last address in its second, each with its row.
 function automatic void eh_plan(input int unsigned stage, input int unsigned id,
-                                output int unsigned rows[$], output int unsigned past[$]);
+                                input int unsigned pass, output int unsigned rows[$],
+                                output int unsigned past[$]);
   int unsigned size;
   int unsigned alias_row;
+  bit          middle;
+  bit          last;
   size = eh_table_size(id);
+  middle = !eh_short || pass == 0;
+  last = !eh_short || pass != 0;
   rows.delete();
   past.delete();
   if (id == 3) begin
     // actions 30 and 31 are used by no entry
     for (int action = 30; action < 32; action++) begin
+      if (eh_short && action != 30 + pass) continue;
       rows.push_back(action * 16 + 0);
       rows.push_back(action * 16 + 1);
       rows.push_back(action * 16 + 13);
@@ -229,38 +238,43 @@ function automatic void eh_plan(input int unsigned stage, input int unsigned id,
       past.push_back(action * 16 + 15);
     end
     past.push_back(size);
-    past.push_back(size + 31 * 16);
-    past.push_back(16'hFFFF);
+    if (middle) past.push_back(size + 31 * 16);
+    if (last) past.push_back(16'hFFFF);
     return;
   end
-  do begin
-    alias_row = $urandom_range(size - 2, size / 2);
-  end while ((id == 0 && !eh_exact_free(
-      stage, alias_row
-  )) || (id == 1 && !eh_stash_free(
-      stage, alias_row
-  )));
-  rows.push_back(alias_row);
-  if ((id != 0 || eh_exact_free(stage, size - 1)) && (id != 1 || eh_stash_free(stage, size - 1)))
+  if (middle) begin
+    do begin
+      alias_row = $urandom_range(size - 2, size / 2);
+    end while ((id == 0 && !eh_exact_free(
+        stage, alias_row
+    )) || (id == 1 && !eh_stash_free(
+        stage, alias_row
+    )));
+    rows.push_back(alias_row);
+  end
+  if (last && (id != 0 || eh_exact_free(stage, size - 1)) &&
+      (id != 1 || eh_stash_free(stage, size - 1)))
     rows.push_back(size - 1);
   // the first address past the end, which a cut address turns into row 0
   if ((id != 0 || eh_exact_free(stage, 0)) && (id != 1 || eh_stash_free(stage, 0)))
     rows.push_back(0);
   past.push_back(size);
-  past.push_back(size + alias_row);
-  past.push_back(16'hFFFF);
+  if (middle) past.push_back(size + alias_row);
+  if (last) past.push_back(16'hFFFF);
 endfunction
 
 // write, read and read-and-clear past the end of each table of one stage
-task automatic eh_unclaimed_stage(input int unsigned stage);
+task automatic eh_unclaimed_stage(input int unsigned stage, input int unsigned pass);
   /*verilator no_inline_task*/
   int unsigned rows[$];
   int unsigned past[$];
   logic [CTRL_DATA_BITS-1:0] data;
   logic [31:0] status;
   int unsigned words;
+  int unsigned clears;
+  clears = eh_short ? 1 : 2;
   for (int id = 0; id < EhTables; id++) begin
-    eh_plan(stage, id, rows, past);
+    eh_plan(stage, id, pass, rows, past);
     eh_rows_fill(stage, id, rows);
     foreach (past[i]) begin
       tb.u_drv.table_write(stage, table_e'(id), 16'(past[i]), eh_entry_data(id), eh_table_words(id
@@ -283,7 +297,7 @@ task automatic eh_unclaimed_stage(input int unsigned stage);
       for (int w = 0; w < words; w++) tb.u_drv.staging_write(w, $urandom | 32'h1);
       tb.u_drv.table_read(stage, table_e'(id), 16'(past[i]), words, 1'b0, data);
       eh_unclaimed_sent++;
-      if (i < 2) begin
+      if (i < clears) begin
         for (int w = 0; w < words; w++) tb.u_drv.staging_write(w, $urandom | 32'h1);
         tb.u_drv.table_read(stage, table_e'(id), 16'(past[i]), words, 1'b1, data);
         eh_unclaimed_sent++;
@@ -299,6 +313,7 @@ task automatic eh_unclaimed_stage(input int unsigned stage);
               eh_unclaimed_sent
               ));
   eh_check($sformatf("unclaimed commands of stage %0d", stage));
+  $display("test: unclaimed commands of stage %0d done at clock %0d", stage, tb.cycle);
 endtask
 
 // commands whose op, table or stage is not listed
@@ -1082,6 +1097,10 @@ endtask
 
 task automatic test_error_handling();
   /*verilator no_inline_task*/
+  int unsigned stages[$];
+  eh_short = $test$plusargs("short_unclaimed");
+  stages = '{0, 5, 11};
+  if (eh_short) stages = '{0, 11};
   eh_watch = 1'b1;
   start(256, 100, 8, 40, 100);
   $display("test: initialized at clock %0d", tb.cycle);
@@ -1093,9 +1112,7 @@ task automatic test_error_handling();
 
   // under traffic
   eh_traffic_start();
-  eh_unclaimed_stage(0);
-  eh_unclaimed_stage(5);
-  eh_unclaimed_stage(11);
+  foreach (stages[i]) eh_unclaimed_stage(stages[i], i);
   $display("test: unclaimed commands done at clock %0d", tb.cycle);
   eh_bad_commands();
   $display("test: bad commands done at clock %0d", tb.cycle);
