@@ -697,8 +697,9 @@ module pzl_test_prog_stateful
         compare_rows, compare_nonzero, compare_bad, active_changed, idle_rows, idle_bad);
   endtask
 
-  // the rows the model saw updated, read through the control port and checked by the driver
-  task automatic read_touched(output int unsigned reads);
+  // the rows the model saw updated, read through the control port and checked by the driver;
+  // a nonzero limit reads that many of them per stage and table, drawn at random
+  task automatic read_touched(output int unsigned reads, input int unsigned limit = 0);
     /*verilator no_inline_task*/
     logic        [CTRL_DATA_BITS-1:0] data;
     int unsigned                      rows [$];
@@ -707,6 +708,7 @@ module pzl_test_prog_stateful
       foreach (StateTables[t]) begin
         rows.delete();
         tb.u_sb.model.touched_rows(k, StateTables[t], rows);
+        if (limit != 0) while (rows.size() > limit) rows.delete($urandom_range(rows.size() - 1, 0));
         foreach (rows[i]) begin
           tb.u_drv.table_read(k, StateTables[t], 16'(rows[i]), table_words(StateTables[t]), 1'b0,
                               data);

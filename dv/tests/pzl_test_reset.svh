@@ -55,6 +55,8 @@ logic        [19:0] rs_first_waddr;
 bit                 rs_first_wstage;
 
 bit          [11:0] rs_stage_offsets      [         $];
+bit                 rs_short_readback = 1'b0;
+int unsigned        rs_middle_stage = 0;
 int unsigned        rs_resets = 0;
 int unsigned        rs_sweeps = 0;
 longint             rs_reg_reads = 0;
@@ -593,13 +595,18 @@ task automatic rs_parser_regs();
   end
 endtask
 
-// shadow bank of every stage
+// shadow bank of every stage, or of the first, the last and one between them
+function automatic bit rs_bank_read(int unsigned k);
+  return !rs_short_readback || k == 0 || k == NUM_STAGES - 1 || k == rs_middle_stage;
+endfunction
+
 task automatic rs_stage_regs(input bit [31:0] active);
   /*verilator no_inline_task*/
   for (int k = 0; k < NUM_STAGES; k++) begin
     rs_read_model(tb.u_drv.stage_addr(k, SREG_DEPENDENCY));
     rs_read_check(tb.u_drv.stage_addr(k, SREG_STATUS), active, 32'hFFFF_FFFF, "STAGE_STATUS");
-    foreach (rs_stage_offsets[i]) rs_read_model(tb.u_drv.stage_addr(k, rs_stage_offsets[i]));
+    if (rs_bank_read(k))
+      foreach (rs_stage_offsets[i]) rs_read_model(tb.u_drv.stage_addr(k, rs_stage_offsets[i]));
   end
 endtask
 
@@ -669,6 +676,12 @@ task automatic rs_after_reset();
   rs_read_model(rs_global_addr(REG_CMD));
   rs_read_model(rs_global_addr(REG_CMD_ADDR));
   for (int i = 0; i < STAGING_WORDS; i++) rs_read_model(rs_global_addr(REG_STAGING) + 20'(4 * i));
+
+  // stages whose shadow banks are read in a short run
+  if (rs_short_readback) begin
+    rs_middle_stage = $urandom_range(NUM_STAGES - 2, 1);
+    $display("test: shadow banks read in stages 0, %0d and %0d", rs_middle_stage, NUM_STAGES - 1);
+  end
 
   // ring registers, with table reads in the clocks that their slots spend in the pipeline; the
   // flip between the two banks goes alone, so that no command meets it
@@ -1124,6 +1137,7 @@ task automatic test_reset_traffic();
   string       ops;
   packets = 600;
   void'($value$plusargs("rp_packets=%d", packets));
+  rs_short_readback = $test$plusargs("short_readback");
   tb.max_cycles = 800000;
   start(256, 100, 16, 0, 100);
   rs_make_offsets();
@@ -1161,7 +1175,7 @@ task automatic test_reset_traffic();
   expect_that(u_sprog.compare_nonzero > 0, "no stateful row holds state");
   rp_sweep();
   start_cycle = tb.cycle;
-  u_sprog.read_touched(reads);
+  u_sprog.read_touched(reads, rs_short_readback ? 1 : 0);
   expect_that(reads > 0, "the model marks no row as touched");
   $display("test: touched rows read in %0d clocks", tb.cycle - start_cycle);
   check_counters();
