@@ -357,9 +357,11 @@ change to the RTL of a stage or the parser.
 processor time, of which the initialization alone is about 55 s, so they are
 kept out of the CI list.
 
-A CI-length variant is the same test and seed with less traffic and every
-check of the full test. The tests below leave the CI list only as the variant,
-the second seed or the checker-bound copy named beside them.
+A CI-length variant is the same test and seed with less traffic or fewer
+repetitions of a check, and it keeps every kind of check of the full test. The
+tests below leave the CI list only as the variant, the second seed or the
+checker-bound copy named beside them. Clock counts are those printed at the end
+of ``make run-one``.
 
 .. list-table::
    :header-rows: 1
@@ -375,9 +377,19 @@ the second seed or the checker-bound copy named beside them.
      - ``top_deep_parse_ci`` (1,200 packets)
      - the same packet mix at 60 % of the traffic
    * - ``top_errors`` (with ``BAD_ACCESS`` saturation)
-     - ``top_errors_ci`` (no saturation)
-     - 65,538 errors take about 131,000 clocks; the ``csr`` bench keeps
-       saturation of every counter in CI
+     - ``top_errors_ci`` (no saturation, commands past the end in two stages)
+     - 65,538 errors take about 131,000 clocks, and the ``csr`` bench keeps
+       saturation of every counter in CI. Commands past the end of every
+       table go to stages 0 and 11 instead of 0, 5 and 11, because a middle
+       stage repeats the checks of the other two. Each table gets a write, a
+       read and a read-and-clear at the first address past its end, and a
+       write and a read at one more address, which aliases a row of the
+       upper half in stage 0 and is ``0xFFFF`` in stage 11. The rows that
+       these addresses would reach if cut are written before and read back
+       after. The instruction table also gets chunks 14 and 15 of one unused
+       action per stage, where the full test takes two actions. The full
+       test takes all three addresses in every stage, with a read-and-clear
+       at the first two. The variant runs 66,039 clocks instead of 99,396.
    * - ``top_sat_refused``, ``top_sat_unclaimed``, ``top_sat_bad_cmd``,
        ``top_sat_ports``
      - ``csr``, ``top_errors_ci``, ``top_err_clear_race``
@@ -388,8 +400,17 @@ the second seed or the checker-bound copy named beside them.
        ``top_random_program_ci`` runs seed 11 at the same length in the full
        list
    * - ``top_reset_traffic`` (600 packets), ``top_reset_traffic_s2``
-     - ``top_reset_traffic_ci`` (200 packets)
-     - the same three resets and the full register and table check
+     - ``top_reset_traffic_ci`` (200 packets, fewer registers and rows read
+       back)
+     - the same three resets, every global, parser, deparser and digest
+       register and the full table sweep. The banked stage registers are
+       read in both banks in stages 0 and 11 and in one stage drawn between
+       them, and the other stages give their status and dependency registers
+       only. The register check after reset took 85,105 clocks with all
+       twelve stages and takes 46,225 with three. After the last program one
+       touched row per stage and stateful table is read instead of every
+       one. The variant runs 147,853 clocks instead of 194,555. The two
+       program loads, about 76,000 clocks, are most of what is left.
    * - ``top_parser_rewrite`` (450 commits, 250 emit writes),
        ``top_parser_rewrite_s2``
      - ``top_parser_rewrite_ci`` (120 commits, 70 emit writes)
