@@ -45,6 +45,9 @@
 #define PZL_STATUS_CMD_BUSY (1u << 2)
 #define PZL_STATUS_FLIP_PENDING (1u << 3)
 
+#define PZL_CREDITS_MASK 0xFFFu
+#define PZL_IN_FLIGHT_MASK 0xFFFFu
+
 #define PZL_ERR_REFUSED (1u << 0)
 #define PZL_ERR_UNCLAIMED (1u << 1)
 #define PZL_ERR_CREDIT_OVF (1u << 2)
@@ -67,6 +70,9 @@
 #define PZL_OP_FLIP 4u
 #define PZL_CMD_WORD(op, table, stage) \
   (((uint32_t)(op) & 0x7u) | (((uint32_t)(table) & 0xFu) << 4) | (((uint32_t)(stage) & 0xFu) << 8))
+#define PZL_CMD_ADDR_MASK 0xFFFFu
+#define PZL_FLIP_STAGE(k) (1u << ((uint32_t)(k) & 0xFu))
+#define PZL_FLIP_ALL 0xFFFu
 
 /* tables */
 #define PZL_TBL_EXACT 0u
@@ -83,6 +89,15 @@
 #define PZL_EXACT_ADDR(way, row) ((((uint32_t)(way) & 1u) << 11) | ((uint32_t)(row) & 0x7FFu))
 #define PZL_STASH_ADDR(bank, entry) ((((uint32_t)(bank) & 1u) << 2) | ((uint32_t)(entry) & 3u))
 #define PZL_INSTR_ADDR(action, chunk) ((((uint32_t)(action) & 0x1Fu) << 4) | ((uint32_t)(chunk) & 0xFu))
+#define PZL_INSTR_CHUNKS 14u
+#define PZL_INSTR_WORDS 20u
+#define PZL_AD_ROWS 4096u
+#define PZL_AD_WORDS 8u
+#define PZL_SALU_ROW_WORDS 4u
+
+/* exact entry in staging, key in words 0-3 and PZL_EXACT_ACT_WORD in word 4, entry 1 in words 5-9 */
+#define PZL_EXACT_WORDS 5u
+#define PZL_EXACT_ACT_WORD(valid, res_idx, ad_addr, action) PZL_TERN_ACT_WORD(valid, res_idx, ad_addr, action)
 
 #define PZL_TERN_ENTRIES 256u
 #define PZL_SALU_ROWS 4096u
@@ -115,6 +130,23 @@
 #define PZL_PSTAGING_WORDS 20u
 #define PZL_PCOMMIT 0x180u
 #define PZL_PLOAD 0x184u
+#define PZL_PARSER_ENTRIES 256u
+
+#define PZL_PARSER_CFG_WORD(state, la_off) (((uint32_t)(state) & 0xFFu) | (((uint32_t)(la_off) & 0xFFu) << 8))
+
+/* parser entry in staging: word 0 lookahead value, word 1 lookahead mask, then these */
+#define PZL_PENTRY_LA_VALUE 0u
+#define PZL_PENTRY_LA_MASK 1u
+#define PZL_PENTRY_MATCH 2u
+#define PZL_PENTRY_NEXT 3u
+#define PZL_PENTRY_EXTRACT(i) (4u + ((uint32_t)(i) & 0xFu))
+#define PZL_PENTRY_MATCH_WORD(valid, state_mask, state_value) \
+  ((((uint32_t)(valid) & 1u) << 31) | (((uint32_t)(state_mask) & 0xFFu) << 8) | ((uint32_t)(state_value) & 0xFFu))
+#define PZL_PENTRY_NEXT_WORD(done, next_la_off, advance, next_state)                                  \
+  ((((uint32_t)(done) & 1u) << 24) | (((uint32_t)(next_la_off) & 0xFFu) << 16) |                     \
+   (((uint32_t)(advance) & 0xFFu) << 8) | ((uint32_t)(next_state) & 0xFFu))
+#define PZL_EXTRACT_WORD(enable, cont, offset) \
+  ((((uint32_t)(enable) & 1u) << 31) | (((uint32_t)(cont) & 0xFFu) << 8) | ((uint32_t)(offset) & 0xFFu))
 
 /* stage registers, offsets below 0x800 reach the shadow bank */
 #define PZL_TABLE_CTRL 0x000u
@@ -142,6 +174,16 @@
 #define PZL_DEPENDENCY 0x800u
 #define PZL_STAGE_STATUS 0x804u
 
+#define PZL_EXACT_KEY_BYTES 16u
+#define PZL_TERN_KEY_BYTES 40u
+#define PZL_KEY_SEL_MASK 0x1FFu
+#define PZL_TABLE_CTRL_WORD(enable, kind) (((uint32_t)(enable) & 1u) | (((uint32_t)(kind) & 3u) << 1))
+#define PZL_NEXT_TABLE_WORD(hit, miss) (((uint32_t)(hit) & 0xFu) | (((uint32_t)(miss) & 0xFu) << 4))
+#define PZL_MISS_ACTION_WORD(action, ad_addr) (((uint32_t)(action) & 0x1Fu) | (((uint32_t)(ad_addr) & 0xFFFu) << 8))
+#define PZL_MISS_RESOURCE_MASK 0x3FFFu
+#define PZL_WAY_ROWS_WORD(mask, base) (((uint32_t)(mask) & 0x7FFu) | (((uint32_t)(base) & 0x7FFu) << 16))
+#define PZL_STAGE_STATUS_ACTIVE_BANK (1u << 0)
+
 #define PZL_MATCH_EXACT 0u
 #define PZL_MATCH_TERNARY 1u
 #define PZL_MATCH_EXACT_TERNARY 2u
@@ -163,6 +205,7 @@
 #define PZL_GW_RUN_0 0u
 #define PZL_GW_RUN_1 1u
 #define PZL_GW_SKIP 2u
+#define PZL_GW_TABLE_ROW(r, outcome) (((uint32_t)(outcome) & 3u) << (2u * ((uint32_t)(r) & 0xFu)))
 #define PZL_GW_CMP_WORD(a, b, op, b_cont)                                                  \
   (((uint32_t)(a) & 0xFFu) | (((uint32_t)(b) & 0xFFu) << 8) | (((uint32_t)(op) & 7u) << 16) | \
    (((uint32_t)(b_cont) & 1u) << 19))
@@ -172,6 +215,7 @@
 #define PZL_MAP_SALU1(instr) (0x20u | (((uint32_t)(instr) & 3u) << 3))
 #define PZL_MAP_COUNTER 0x40u
 #define PZL_MAP_METER 0x80u
+#define PZL_MAP_SHIFT(action) (8u * ((uint32_t)(action) & 3u))
 
 /* stateful ALU instruction control word */
 #define PZL_CELL_8 0u
@@ -215,6 +259,8 @@
 /* deparser registers */
 #define PZL_EMIT(e) (0x000u + 4u * (uint32_t)(e))
 #define PZL_EMIT_ENTRIES 128u
+#define PZL_EMIT_WORD(enable, cond, cont) \
+  ((((uint32_t)(enable) & 1u) << 31) | (((uint32_t)(cond) & 0xFFu) << 8) | ((uint32_t)(cont) & 0xFFu))
 
 /* digest registers */
 #define PZL_DIGEST_FIELD(t, i) (0x040u * (uint32_t)(t) + 4u * (uint32_t)(i))
@@ -223,6 +269,16 @@
 #define PZL_DIGEST_SENT 0x208u
 #define PZL_DIGEST_DROP_TOKEN 0x20Cu
 #define PZL_DIGEST_DROP_FULL 0x210u
+#define PZL_DIGEST_TYPES 8u
+#define PZL_DIGEST_FIELDS 16u
+#define PZL_DIGEST_FIELD_WORD(enable, cont) ((((uint32_t)(enable) & 1u) << 31) | ((uint32_t)(cont) & 0xFFu))
+#define PZL_DIGEST_RATE_MASK 0xFFFFFFu
+#define PZL_DIGEST_BURST_MASK 0xFFFFu
+
+/* token units per record, and reset values */
+#define PZL_DIGEST_RECORD_UNITS 0x10000u
+#define PZL_DIGEST_RATE_RESET 0x10000u
+#define PZL_DIGEST_BURST_RESET 16u
 
 /* VLIW slot, 40 bits */
 #define PZL_VOP_NOP 0u
