@@ -42,15 +42,15 @@ failing case, its severity, the fix, and the test or run that covers it.
      - The re-entry is announced four clocks ahead and the ingress leaves that
        slot idle.
      - ``parser`` unit test (every spacing); ``ingress`` unit test (claim
-       lead); ``top_deep_parse`` test; ``make formal`` (``pzl_ingress``,
-       ``a_ingress_claim_first``, proved by induction).
+       lead); ``top_deep_parse_ci``, and ``top_deep_parse`` in the full list;
+       ``make formal`` (``pzl_ingress``, ``a_ingress_claim_first``, proved by
+       induction).
    * - 4
      - A parse transition needs three to four clocks at the plan's figures,
        giving a worst program of 168 to 184 clocks.
      - missed latency target
      - Two-clock transition with the extractions outside the loop.
-     - Synthesis of one parser engine (``make synth``); top-level latency
-       measurement.
+     - Synthesis of one parser engine (``make synth``); ``top_latency``.
    * - 5
      - A stash shared by both banks makes a flip between two exact tables with
        different stash contents hit stale entries.
@@ -63,7 +63,8 @@ failing case, its severity, the fix, and the test or run that covers it.
      - data corruption
      - Each entry carries a resource index that moves with it.
      - ``exact`` unit test (the resource index moves with the entry);
-       ``top_random_program`` (cuckoo moves under traffic to keys with
+       ``top_random_program_ci_s3``, and ``top_random_program_s1`` to
+       ``_s4`` in the full list (cuckoo moves under traffic to keys with
        SALU, counter and meter state, all rows checked at the end).
    * - 7
      - A meter hit twice one clock apart refills twice from a stale
@@ -217,14 +218,16 @@ failing case, its severity, the fix, and the test or run that covers it.
        header pressure); ``top_ternary_commit`` (header stalls during the
        commits halved, 736 to 368); ``make formal`` (``pzl_ingress``,
        ``a_ingress_ctrl_bound``, a waiting command is taken by its second
-       clock unless a re-entry claims it, proved by induction).
+       clock unless a re-entry claims it or it is owed to a read-and-clear,
+       proved by induction).
    * - D-7
      - Found by a top-level test. A one-clock reset with slots in flight made
        the stage's dependency check fire, because the check compared the
        setting across the reset.
      - false alarm
      - The check skips the clock after reset.
-     - ``top_reset_traffic`` (one-clock resets on odd seeds).
+     - ``top_reset_traffic_ci``, and ``top_reset_traffic`` in the full list
+       (seed 21, whose resets last one clock).
    * - D-8
      - Found in synthesis. The SALU's one-clock read-modify-write loop held
        the forwarding select of the whole row, the cell extract shifter, the
@@ -345,9 +348,8 @@ failing case, its severity, the fix, and the test or run that covers it.
        output against the laid-over values fails on a correct design.
      - false alarm
      - The output checks start in the third clock after reset.
-     - ``top_reset_traffic`` (seed 21 passed its mid-traffic reset without a
-       failed check, then was stopped when the machine ran out of memory; the
-       test has not passed on this design yet).
+     - ``top_reset_traffic_ci``, and ``top_reset_traffic`` in the full list
+       (seed 21, whose resets last one clock).
    * - B-4
      - A write of none to the dependency setting of stage 0 would make
        stage 0 take the parser-side bus as the base of its output.
@@ -414,5 +416,6 @@ failing case, its severity, the fix, and the test or run that covers it.
        required); ``make formal`` (``pzl_ingress``,
        ``a_ingress_gap_unclaimed``, proved by induction, and failing on the
        earlier ingress); ``top_reentry`` (refused header clocks counted
-       exactly); ``top_clear_lost`` (pairs of read-and-clears with both idle
-       clocks claimed, passing before and after the change).
+       exactly) and ``top_clear_lost`` (pairs of read-and-clears with both
+       idle clocks claimed, passing before and after the change), both in
+       the full list only.
