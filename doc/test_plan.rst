@@ -341,7 +341,8 @@ Test lists
 ==========
 
 ``dv/tests.mk`` holds two lists. ``make test``, the CI run, takes ``CI_TESTS``:
-every unit bench at both seeds, the target tests at their full figures
+every unit bench (twelve of them at two seeds, the reference model at one and
+the RAM wrappers at eight sizes), the target tests at their full figures
 (``top_throughput`` and ``top_salu_throughput`` at 20,000 headers,
 ``top_latency``, ``top_dependencies``, ``top_ternary_commit``), every other
 top-level test at one seed and a CI length, and ``top_l2l3_ci_sva`` with the
@@ -390,9 +391,9 @@ the second seed or the checker-bound copy named beside them.
    * - ``top_reset_traffic`` (600 packets), ``top_reset_traffic_s2``
      - ``top_reset_traffic_ci`` (200 packets)
      - the same three resets and the full register and table check
-   * - ``top_parser_rewrite`` (450 commits, 250 emit writes),
-       ``top_parser_rewrite_s2``
-     - ``top_parser_rewrite_ci`` (120 commits, 70 emit writes)
+   * - ``top_parser_rewrite`` (at least 1,125 commits and 375 emit
+       writes), ``top_parser_rewrite_s2``
+     - ``top_parser_rewrite_ci`` (at least 300 commits and 105 emit writes)
      - the same checks over fewer rewrites
    * - ``top_salu_distances_s2``, ``top_reset_2state``
      - ``top_salu_distances``, ``top_reset``
@@ -638,10 +639,11 @@ first clock. The properties themselves are the concurrent assertions of the
 checker modules in ``dv/sva/``, each a clocked assertion of one expression, so
 the proof and the simulations read the same text. The checkers are bound to
 their units and listed in the unit benches' file lists and in
-``dv/tb/top_sva_tb.f``, which the top-level tests named ``*_sva`` use
-(``top_l2l3_sva``, ``top_deep_parse_sva``, ``top_counters_meters_sva``,
-``top_salu_distances_sva``). The other top-level tests run without them,
-because they double a top-level run's time and add about 3 GB.
+``dv/tb/top_sva_tb.f``, which the top-level tests named ``*_sva`` use. These
+are a copy of every full-length top-level test in the full list and
+``top_l2l3_ci_sva`` in the CI list. The other top-level tests run without the
+checkers, because they add about 70 % to a run's time and memory (see `Test
+lists`_).
 
 A proof by induction holds for every reachable state. A bounded proof of depth
 *N* holds for every input sequence of *N* clocks that starts in reset. The
@@ -673,36 +675,36 @@ the ternary checker follows one entry drawn at every reset.
      - Property
    * - ``pzl_csr_axil``
      - ``a_axil_quiet_in_reset``
-     - induction
+     - induction, depth 8
      - master holds each offer until it is taken
      - No channel is ready or valid in reset.
    * -
      - ``a_axil_one_write``, ``a_axil_one_read``
-     - induction
+     - induction, depth 8
      -
      - A second write or read is never accepted before the first is
        answered.
    * -
      - ``a_axil_write_request``, ``a_axil_write_fields``
-     - induction
+     - induction, depth 8
      -
      - The write request is raised exactly while both halves are held, from
        the clock the second arrives until the register block answers, with
        the accepted address, data and strobes.
    * -
      - ``a_axil_b_once``, ``a_axil_b_resp``
-     - induction
+     - induction, depth 8
      -
      - Exactly one write response per completed write, in the clock after
        the register block answers, held with its answer until taken.
    * -
      - ``a_axil_read_request``, ``a_axil_r_once``, ``a_axil_r_data``
-     - induction
+     - induction, depth 8
      -
      - The same for reads, with the read data held until taken.
    * -
      - ``a_axil_write_state``, ``a_axil_read_state``
-     - induction
+     - induction, depth 8
      -
      - Channel registers agree with the one-deep model (strengthening).
    * - ``pzl_fifo``, depth 3 and 4, 2-bit entries
@@ -726,21 +728,21 @@ the ternary checker follows one entry drawn at every reset.
        duplicated or reordered.
    * - ``pzl_digest_stream``, 40-byte records (three beats)
      - ``a_axis_quiet_in_reset``, ``a_axis_hold``
-     - induction
+     - induction, depth 6
      - FIFO head held until popped
      - ``tvalid`` is low in reset. A beat offered with ``tready`` low stays,
        unchanged, until taken.
    * -
      - ``a_axis_beat``, ``a_stream_pop_once``, ``a_stream_done``,
        ``a_stream_state``
-     - induction
+     - induction, depth 6
      -
      - Every record leaves as its beats in order with the right bytes,
        ``tkeep`` and ``tlast``; it is popped once, after its last beat is
        loaded, and its end is reported once.
    * - ``pzl_ingress``, full size
      - ``a_ingress_quiet_in_reset``, ``a_ingress_ready_rules``
-     - induction
+     - induction, depth 4
      - control request held until taken
      - No header or control request is taken in reset. The header port is
        ready only after a clock out of reset with initialization done, the
@@ -748,33 +750,40 @@ the ternary checker follows one entry drawn at every reset.
    * -
      - ``a_ingress_slot_order``, ``a_ingress_hdr_fields``,
        ``a_ingress_ctrl_fields``, ``a_ingress_one_slot``
-     - induction
+     - induction, depth 4
      -
      - Every accepted header and control request leaves exactly once, in
        order, two clocks later, with its fields; no other slot leaves.
    * -
      - ``a_ingress_claim_first``, ``a_ingress_clear_gap``
-     - induction
+     - induction, depth 4
      -
      - A clock claimed by a parser re-entry and the clock behind a
        read-and-clear take no slot.
    * -
+     - ``a_ingress_gap_unclaimed``, ``a_ingress_gap_owed``
+     - induction, depth 4
+     -
+     - After a read-and-clear no slot is taken until a clock that no
+       re-entry claims has passed idle, so a claimed clock never stands in
+       for the idle clock. The design's owed flag agrees (strengthening).
+   * -
      - ``a_ingress_credits``, ``a_ingress_credit_overflow``
-     - induction
+     - induction, depth 4
      -
      - Credits follow grants and accepted headers, never exceed 4,095, are
        never below one when a header is taken, and a grant at 4,095 raises
        the overflow flag.
    * -
      - ``a_ingress_ctrl_bound``, ``a_ingress_ctrl_state``
-     - induction
+     - induction, depth 4
      -
      - Under any header traffic a waiting control request is taken by its
-       second clock, plus one clock for each clock claimed by a re-entry
-       meanwhile.
+       second clock, plus one clock for each clock meanwhile that a re-entry
+       claims or that is owed to a read-and-clear.
    * - ``pzl_tcam_encoder``, 256 entries in groups of 16
      - ``a_enc_hit``, ``a_enc_lowest``
-     - induction
+     - induction, depth 3
      - none
      - The result hits exactly when an entry matches, and its index is the
        lowest matching one.
@@ -925,15 +934,16 @@ Coverage
 ========
 
 ``make coverage`` runs the CI list (``CI_TESTS`` in ``dv/tests.mk``, or where
-none is defined every unit bench and each top-level test at its first seed)
-in Verilator, all but its checker-bound copy ``top_l2l3_ci_sva``, with line and branch coverage of ``rtl/`` and the cover points
-below. It merges the runs and prints line and branch coverage per file, per
-unit (folder of ``rtl/``) and in total, then every cover point with its hit
-count. It fails if either total is below 90 %, if a cover point is never hit
-or is missing from the data, or if a test fails that is not listed in
-``dv/known_failing.txt`` or ``dv/vl_known_failing.txt``. The simulation
-models of the RAM macros are left out of the figures. A line or branch point
-counts as hit when any instance in any test hit it.
+none is defined every unit bench and each top-level test at its first seed) in
+Verilator, all but its checker-bound copy ``top_l2l3_ci_sva``, with line and
+branch coverage of ``rtl/`` and the cover points below. It merges the runs and
+prints line and branch coverage per file, per unit (folder of ``rtl/``) and in
+total, then every cover point with its hit count. It fails if either total is
+below 90 %, if a cover point is never hit or is missing from the data, or if a
+test fails that is not listed in ``dv/known_failing.txt`` or
+``dv/vl_known_failing.txt``. The simulation models of the RAM macros are left
+out of the figures. A line or branch point counts as hit when any instance in
+any test hit it.
 
 ``top_l2l3_ci_sva`` is left out of the coverage run because it adds no
 point: it runs the same lines of ``rtl/`` as ``top_l2l3_ci``, its checkers
@@ -948,9 +958,10 @@ Every exclusion is a line range, or one branch arm on it, in
 stimulus reaches is excluded, and an excluded point that a test hits fails
 the report.
 
-The top-level tests run from one build, in which the stage, its match, action
-and stateful units, the parser engine, the parse entry store and the deparser
-are verilated once per parameter set and linked in as blocks of their own.
+The top-level tests run from one build, in which the stage, the parser
+engine, the parse entry store and the deparser are verilated once per
+parameter set and linked in as blocks of their own. A unit inside one of
+these blocks is built with it.
 The testbench cannot name signals inside such a block, so in this build each
 SALU, counter and meter RAM keeps a copy of its rows on the C side through
 DPI (``dv/tests/pzl_test_peek.sv``, listed in ``dv/tb/verilator.f``, which
@@ -981,7 +992,9 @@ One ``make coverage`` from a clean clone with an empty ccache, at three jobs
 on a shared eight-core machine at a load of 12 to 27, took 4,515 s of wall
 time and 6,723 s of processor time, and no process passed 1.8 GB. The
 builds and runs took the processor time below, and the merge, the report
-and make itself the rest.
+and make itself the rest. The CI list then held 31 top-level tests,
+``top_l2l3_ci_sva`` among them and ``top_table_meet`` not yet, so that run
+made the checker-bound build, which the coverage run now leaves out.
 
 .. list-table::
    :header-rows: 1
@@ -1102,10 +1115,9 @@ its unit.
      - digest
      - a record held by ``tready`` low
 
-Two points are not reached by any test, and the coverage run reports them as
-never hit. ``top_table_meet`` is written for both: it rewrites ternary entries
-and exact rows that the traffic looks up while a header is offered on every
-clock.
+``top_table_meet`` is written for the two write-beside-lookup points: it
+rewrites ternary entries and exact rows that the traffic looks up while a
+header is offered on every clock.
 
 The two write-beside-lookup points are written as a write between two
 lookups in consecutive clocks. A lookup and an entry write in the same clock,
@@ -1178,13 +1190,14 @@ line that now does that job. The rows below have been carried in this way.
 M26, M36, M51 and M52 had left the table with their lines and were put back
 under their own ids. The job of the shared write-data register is now split
 between ``ad_wdata_r`` and the instruction registers ``instr_wdata_r``, and
-M26 is applied to the first. M37 (an odd ternary entry that matches only
-when chained) also left with the reworked ternary compare. The same fault on
-the line that replaced its own was later drawn as M93, which stands for it. M22 and M48 are one fault on one line, because M48 was drawn on the
-line that M22 already held. Both rows are kept, each with its own test.
-M98 and M99 were drawn (``--since``) on the lines that the owed idle clock of
-the ingress changed, and M98 came out as the same fault on the same line as
-the carried M74.
+M26 is applied to the first. M37 (an odd ternary entry that matches only when
+chained) also left with the reworked ternary compare. The same fault on the
+line that replaced its own was later drawn as M93, which stands for it. M22
+and M48 are one fault on one line, because M48 was drawn on the line that M22
+already held. Both rows are kept, each with its own test. M98 and M99 were
+drawn (``--since``) on the lines that the owed idle clock of the ingress
+changed, and M98 came out as the same fault on the same line as the carried
+M74.
 
 The line numbers of every row were once set again to where the lines stood,
 which showed that M05, M07 and M32 had until then been applied to another
