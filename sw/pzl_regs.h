@@ -15,7 +15,7 @@
 #define PZL_ID 0x000u
 #define PZL_CTRL 0x004u
 #define PZL_STATUS 0x008u
-#define PZL_ERR_STATUS 0x00Cu
+#define PZL_ERR_STATUS 0x00Cu /* write one to clear */
 #define PZL_IRQ_EN 0x010u
 #define PZL_REFUSED 0x014u
 #define PZL_CREDITS 0x018u
@@ -27,7 +27,7 @@
 #define PZL_BAD_HDR 0x030u
 #define PZL_BAD_CMD 0x034u
 #define PZL_BAD_ACCESS 0x038u
-#define PZL_ERR_CLEAR 0x03Cu
+#define PZL_ERR_CLEAR 0x03Cu /* write only */
 #define PZL_CMD 0x100u
 #define PZL_CMD_ADDR 0x104u
 #define PZL_CMD_STATUS 0x108u
@@ -128,8 +128,8 @@
 #define PZL_PARSER_CFG 0x000u
 #define PZL_PSTAGING(i) (0x100u + 4u * (uint32_t)(i))
 #define PZL_PSTAGING_WORDS 20u
-#define PZL_PCOMMIT 0x180u
-#define PZL_PLOAD 0x184u
+#define PZL_PCOMMIT 0x180u /* write only */
+#define PZL_PLOAD 0x184u /* write only */
 #define PZL_PARSER_ENTRIES 256u
 
 #define PZL_PARSER_CFG_WORD(state, la_off) (((uint32_t)(state) & 0xFFu) | (((uint32_t)(la_off) & 0xFFu) << 8))
