@@ -565,9 +565,9 @@ Unit benches
      - credits at zero and full, overflow, arbitration (claim, control,
        header), one header clock per control slot after initialization and
        back-to-back initialization slots, the idle clock behind a
-       read-and-clear, ready registered,
-       intrinsic metadata, meter time with timestamps out of order and
-       wrapping, bad headers, reset
+       read-and-clear and its move past clocks that a re-entry claims, ready
+       registered, intrinsic metadata, meter time with timestamps out of
+       order and wrapping, bad headers, reset
    * - ``csr``
      - every AXI4-Lite response, one write per two clocks, held commands and
        staging, held ring writes during a flip, refused changes, the
