@@ -593,10 +593,10 @@ Unit benches
        row every clock, control accesses 1 to 4 clocks from packet updates,
        every row compared at the end
    * - ``meter``
-     - RFC 2698 blind and aware at both bucket boundaries, the elapsed-time
-       limit and wrap, the same meter every clock and alternating meters up
-       to distance 7, profile writes, reads and read-and-clears 1 to 6 clocks
-       from packets
+     - color-blind and color-aware marking at both bucket boundaries, the
+       elapsed-time limit and wrap, the same meter every clock and alternating
+       meters up to distance 7, profile writes, reads and read-and-clears 1 to
+       6 clocks from packets
    * - ``counter``
      - the same pair every clock, alternating pairs, read-and-clear under
        updates, 64-bit wrap
