@@ -42,7 +42,7 @@ help:
 	@echo "make test       the tests of CI_TESTS in dv/tests.mk in the simulator"
 	@echo "make regress    every test of dv/tests.mk: every seed, full lengths, formal checkers bound"
 	@echo "make run-one T=name   one test"
-	@echo "make coverage   the CI list in Verilator with line and branch coverage and the cover points"
+	@echo "make coverage   the CI list but its checker-bound copy in Verilator, with coverage"
 	@echo "make vl-test    the CI list in Verilator without coverage"
 	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest, with equivalence checks"
 	@echo "make synth-unit U=module   one module alone, with its equivalence check"

@@ -685,8 +685,8 @@ the counter enabled adds 1 to the packet count and its packet length (H92 bits
 Meters
 ------
 
-Each stage has 1,024 two-rate three-color meters after RFC 2698, "A Two Rate
-Three Color Marker". A packet with the meter enabled uses meter ``n mod 1024``.
+Each stage has 1,024 two-rate three-color meters after "A Two Rate Three Color
+Marker", section 3 (Metering) and section 4 (Marking). A packet with the meter enabled uses meter ``n mod 1024``.
 The meter row (``meter_row_t``, 256 bits) holds, from bit 0 upwards:
 
 .. list-table::

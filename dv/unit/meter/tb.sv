@@ -181,7 +181,7 @@ module tb;
     return (e * 64'(rate[11:0])) << rate[15:12];
   endfunction
 
-  // RFC 2698 marker in the units of the meter row, applied in stream order
+  // two-rate three-color marker in the units of the meter row, applied in stream order
   function automatic logic [1:0] model_pkt(int unsigned m, time_t t, logic [PKT_LEN_W-1:0] len,
                                            logic [1:0] pre_in);
     meter_row_t r = model_mem[m];

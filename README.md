@@ -37,7 +37,7 @@ header `sw/pzl_regs.h`.
   - a 224-slot VLIW action unit fed by a 4K x 256-bit action-data RAM and 32
     instructions;
   - two stateful ALUs of 16K x 32 bits with cells of 8 to 64 bits, single or
-    paired, 8K 64-bit counter pairs and 1K RFC 2698 meters, each doing one
+    paired, 8K 64-bit counter pairs and 1K two-rate three-color meters, each doing one
     read-modify-write per clock at any index with forwarding and no stall,
     and a loop of one compare or add and its selects;
   - an output PHV taken straight from registers, so every signal between
