@@ -273,6 +273,9 @@ gate_sizes = $(addprefix -G,$(call pnr_params,$(1)))
 # The parser's first engine is built without the extraction step, but its contexts carry no
 # extraction (the parser bench checks this), so the engine netlist stands in for it too.
 GATE_FREE.pzl_parser_engine := -PAPPLY_EXTRACT=1
+# The control unit's bench starts the packet counters near their largest value through the
+# RTL hierarchy, which the netlist does not have, so its netlist run leaves that check out.
+GATE_BENCH.pzl_csr := -GCOUNTER_PRESET=0
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_NAMES := $(GATE_UNITS:%=gate_%) gate_pzl_csr_reset
@@ -286,7 +289,7 @@ $(BUILD)/gate/gate_$(1).rc: $(BUILD)/pnr/$(1)/equiv.done dv/gate/gate_wrap.py
 	python3 dv/gate/gate_wrap.py $(BUILD)/pnr/$(1)/equiv/out/$(1).v $(1) $(BUILD)/gate/$(1) \
 	  $$(call test_files,$(call gate_test,$(1))) $(call gate_sizes,$(1)) $$(GATE_FREE.$(1)) $$(GATE_CELLS) $$(MACRO_MODELS)
 	@rc=0; timeout $$(TEST_TIMEOUT) $$(call SIM_RUN,$(BUILD)/gate/$(1)/bench.f,$$(call test_top,$(call gate_test,$(1))),$$(call \
-	  test_seed,$(call gate_test,$(1))),-nospecify $(call gate_sizes,$(1)) $$(call test_extra,$(call gate_test,$(1)))) \
+	  test_seed,$(call gate_test,$(1))),-nospecify $(call gate_sizes,$(1)) $$(GATE_BENCH.$(1)) $$(call test_extra,$(call gate_test,$(1)))) \
 	  > $(BUILD)/gate/gate_$(1).log 2>&1 || rc=$$$$?; echo $$$$rc > $$@
 endef
 

@@ -571,7 +571,10 @@ Unit benches
      - every AXI4-Lite response, one write per two clocks, held commands and
        staging, held ring writes during a flip, refused changes, the
        initialization sequence, reset in mid-transaction, every error bit and
-       counter with saturation, ``ERR_CLEAR`` and same-clock clears
+       counter with saturation, ``ERR_CLEAR`` and same-clock clears,
+       ``PKT_IN`` and ``PKT_OUT`` started by a force a few counts short of
+       0xFFFFFFFF and read at their largest value, at 0 after the wrap and
+       beyond it, with writes refused and repeated reads unchanged
    * - ``parser``
      - the parse graph of Ethernet, VLANs, MPLS, IPv4 with options, IPv6,
        TCP, UDP and a loop; every error; deep and shallow packets at every
@@ -1258,6 +1261,10 @@ sizes. The benches then leave out what cannot fit:
   reaches the first engine with an extraction pending.
 - The ternary bench at 16 entries checks every one of its 16 indices and 8
   pairs, and draws the rows of its initialization check among them.
+- The control unit bench leaves out the wrap of ``PKT_IN`` and ``PKT_OUT``
+  (``COUNTER_PRESET`` 0), because it starts the counters near their largest
+  value by a force on the RTL's counter registers, which the netlist does not
+  have under those names. It prints that the check was not run.
 
 ``make gate-top`` runs one top-level test (``top_l2l3`` unless
 ``GATE_TOP_TEST`` names another) with one stage's synthesized netlist in place

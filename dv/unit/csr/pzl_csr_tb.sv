@@ -1,4 +1,7 @@
-module pzl_csr_tb;
+module pzl_csr_tb #(
+    // a netlist has no counter register to start near its largest value
+    parameter bit COUNTER_PRESET = 1'b1
+);
 
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
@@ -887,6 +890,46 @@ module pzl_csr_tb;
     check(held_done, "held write never answered");
   endtask
 
+  // Packet counters started a few counts short of their largest value, because
+  // 2^32 packets cannot be simulated. The force holds over one clock edge.
+  bit          preset_request;
+  logic [31:0] preset_in;
+  logic [31:0] preset_out;
+
+  if (COUNTER_PRESET) begin : g_preset
+    always @(negedge clk) begin
+      if (preset_request) begin
+        force dut.u_regs.pkt_in_r = preset_in;
+        force dut.u_regs.pkt_out_r = preset_out;
+        @(negedge clk);
+        release dut.u_regs.pkt_in_r;
+        release dut.u_regs.pkt_out_r;
+        preset_request = 1'b0;
+      end
+    end
+  end
+
+  logic [31:0] pkt_in_model;
+  logic [31:0] pkt_out_model;
+
+  task automatic count_packets(input int unsigned n_in, input int unsigned n_out);
+    for (int i = 0; i < n_in || i < n_out; i++) begin
+      @(negedge clk);
+      pkt_in  = (i < n_in);
+      pkt_out = (i < n_out);
+    end
+    @(negedge clk);
+    pkt_in  = 1'b0;
+    pkt_out = 1'b0;
+    pkt_in_model += n_in;
+    pkt_out_model += n_out;
+  endtask
+
+  task automatic check_packet_counts(input string what);
+    rd(REG_PKT_IN, pkt_in_model, OKAY, {what, ", PKT_IN"});
+    rd(REG_PKT_OUT, pkt_out_model, OKAY, {what, ", PKT_OUT"});
+  endtask
+
   task automatic wait_idle_cmd();
     logic [31:0] v;
     int unsigned guard;
@@ -929,6 +972,7 @@ module pzl_csr_tb;
     take_pct = 100;
     pkt_admit_left = 0;
     hold_returns = 1'b0;
+    preset_request = 1'b0;
     init_done_cycle = 0;
     irq_en_model = 32'h0;
     env_reset();
@@ -1319,6 +1363,34 @@ module pzl_csr_tb;
     rd(REG_IN_FLIGHT, 32'd5, OKAY, "IN_FLIGHT");
     clocks(RET_DELAY + 5);
     rd(REG_IN_FLIGHT, 32'd0, OKAY, "IN_FLIGHT drained");
+
+    // packet counters across their wrap
+    section = "packet counters across their wrap";
+    if (COUNTER_PRESET) begin
+      pkt_in_model  = 32'hFFFF_FFF9;
+      pkt_out_model = 32'hFFFF_FFFC;
+      @(negedge clk);
+      preset_in      = pkt_in_model;
+      preset_out     = pkt_out_model;
+      preset_request = 1'b1;
+      while (preset_request) @(negedge clk);
+      check_packet_counts("counters preset");
+      check_packet_counts("counters read again");
+      wr(REG_PKT_IN, 32'h0, SLVERR, "write to PKT_IN");
+      wr(REG_PKT_OUT, 32'h0, SLVERR, "write to PKT_OUT");
+      check_packet_counts("counters after writes");
+      count_packets(6, 3);
+      check(pkt_in_model == 32'hFFFF_FFFF && pkt_out_model == 32'hFFFF_FFFF,
+            "bench: counters not at their largest value");
+      check_packet_counts("counters at their largest value");
+      count_packets(1, 1);
+      check(pkt_in_model == 32'h0 && pkt_out_model == 32'h0, "bench: counters did not wrap");
+      check_packet_counts("counters wrapped to zero");
+      count_packets(9, 4);
+      check_packet_counts("counters after the wrap");
+    end else begin
+      $display("packet counter wrap not checked: the netlist has no counter register to preset");
+    end
 
     // slow slot taker with commands back to back
     section = "slow slot taker with commands back to back";
