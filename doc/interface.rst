@@ -390,8 +390,16 @@ Every banked stage register exists twice. Packets use the active bank, and
 the configuration ring reads and writes the shadow bank. When a flip marker
 whose stage mask has bit *k* set enters stage *k*, the stage swaps its banks,
 and every packet behind the marker uses the new active bank in that stage.
-Bit *k* of a packet's ``bank`` metadata field is the bank it used in stage
-*k*. Both banks are zero after reset, and bank 0 is active.
+Both banks are zero after reset, and bank 0 is active.
+
+Bit *k* of a packet's ``bank`` metadata field is the bank that was active in
+stage *k* when the packet entered it. Every stage sets its bit for every
+packet, whether or not its table runs, because the stage reads its enable,
+gateway and next-table settings from that bank to decide. A disabled stage, a
+gateway skip, a next-table value that does not name the stage and a keyless
+table therefore all give the active bank. A packet ahead of a flip marker in
+stream order carries the old bank in bit *k*, and a packet behind it the new
+one.
 
 Match kinds
 -----------
