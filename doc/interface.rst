@@ -984,15 +984,15 @@ Global registers (``0x00000``):
    * - 0x01C
      - ``IN_FLIGHT``
      - RO
-     - [15:0] slots of any kind in the pipeline
+     - [15:0] slots of any kind in the pipeline (see `Pipeline counters`_)
    * - 0x020
      - ``PKT_IN``
      - RO
-     - headers accepted, wrapping
+     - [31:0] headers accepted, wrapping from 0xFFFFFFFF to 0
    * - 0x024
      - ``PKT_OUT``
      - RO
-     - packets sent to the TM, wrapping
+     - [31:0] packets sent to the TM, wrapping from 0xFFFFFFFF to 0
    * - 0x028
      - ``UNCLAIMED``
      - RO
@@ -1041,6 +1041,39 @@ Global registers (``0x00000``):
 Software disables the ingress and waits for ``idle`` before changing the parse
 depth or a dependency setting, because with the ingress enabled
 ``o_hdr_ready`` is high in most clocks and the change is refused.
+
+Pipeline counters
+-----------------
+
+A read of a global register returns the value that the register holds in the
+clock of the read's address handshake. The clocks below are counted as in
+`Latency`_, and *L* is the latency of the program loaded.
+
+``IN_FLIGHT`` counts the slots that have entered the pipeline and not left it.
+A slot enters in the clock in which the ingress accepts it and leaves in the
+clock in which it reaches the end of the deparser, which for a packet is its
+clock of ``o_tm_valid``. Every kind of slot counts: headers (bad headers
+included), command slots for writes, reads, read-and-clears and flips (claimed
+or not) and initialization slots. All of them take *L* clocks, so a slot
+accepted in clock *a* is counted in clocks *a* + 1 to *a* + *L*. A read in
+the clock that accepts a slot does not see it, and a read in the clock of a
+packet's ``o_tm_valid`` still counts that packet. A parser re-entry is the
+same packet and is not counted again, and neither the idle clock behind a
+read-and-clear nor a clock claimed by a re-entry counts. The count is zero
+after reset and never exceeds *L*.
+
+A read or flip slot returns to the control unit as it enters the deparser.
+``CMD_STATUS.busy`` and ``STATUS.flip_pending`` are therefore clear from clock
+*a* + *L* - 6, while ``IN_FLIGHT`` still counts the slot up to clock *a* +
+*L*, and ``STATUS.idle`` rises only after that.
+
+``PKT_IN`` counts accepted headers, bad headers included, and ``PKT_OUT``
+counts clocks of ``o_tm_valid``. A header accepted in clock *a* is counted
+from clock *a* + 1, and a packet sent in clock *d* from clock *d* + 1. Both
+counters are 32 bits wide and wrap from 0xFFFFFFFF to 0. Only reset clears
+them. Reading them changes nothing, and there is no read-and-clear. In every
+clock ``IN_FLIGHT`` equals ``PKT_IN`` - ``PKT_OUT`` (modulo 2\ :sup:`32`)
+plus the command and initialization slots in the pipeline.
 
 Indirect table access
 ---------------------
