@@ -847,8 +847,10 @@ A record of *L* bytes leaves as ``ceil(L/16)`` beats. Record byte *n* is byte
 AXI4-Stream rules: once ``tvalid`` is high, it and the beat stay unchanged
 until ``tready`` is high.
 
-Records pass a token bucket and a FIFO of 16 records. The bucket holds up to
-``BURST * 65536`` units and is zero after reset. At every clock edge, if a
+Records pass a token bucket and a FIFO of 16 records. The record of a packet
+whose ``o_tm_valid`` is in clock *d* arrives at the edge that ends clock
+*d* - 3. The bucket holds up to ``BURST * 65536`` units and is zero after
+reset. At every clock edge, if a
 record arrives, the bucket holds at least 65,536 units and the FIFO holds
 fewer than 16 records, the record enters the FIFO, 65,536 units are taken
 and ``RATE`` units are added; otherwise ``RATE`` units are added. The bucket
@@ -1224,8 +1226,9 @@ SLVERR, ``ERR_STATUS.refused`` is set and ``REFUSED`` counts it.
 
 A write that passes the check goes ahead and its answer is OKAY. A
 ``DEPENDENCY`` write then travels the configuration ring, so it reaches the
-stages some clocks later and its response comes about 20 clocks after the
-check clock (more while ring reads are waiting, which go first). To keep
+stages some clocks later and its response comes 17 clocks after the ring
+sends it (see `Ring timing`_), which is the check clock unless a ring read
+goes first. To keep
 every header under one setting, ``o_hdr_ready`` is low in every clock from
 the check clock up to and including the first clock in which
 ``o_axil_bvalid`` is high for that write. This holds for a ``CTRL`` write that
@@ -1239,7 +1242,7 @@ Configuration ring
 ------------------
 
 Registers outside the global block are reached over the configuration ring.
-Their accesses complete in about 20 clocks. Unit bases:
+Unit bases:
 
 .. list-table::
    :header-rows: 1
@@ -1436,6 +1439,84 @@ Digest registers:
 The three counters are 32 bits wide and wrap. Reset values are zero except
 ``RATE`` (65,536) and ``BURST`` (16).
 
+Ring timing
+-----------
+
+The ring is a loop of registers, one in each unit, in the order control unit,
+parser, stages 0 to 11, deparser and digest. It carries one access at a time
+and never stalls. An access is sent in the clock in which the ring takes it.
+When the ring is free, that is the check clock of a write (the later of its
+address and data handshakes) or the clock of a read's address handshake. A
+read and a write waiting in the same clock go read first, and an access
+waiting behind another is sent 17 clocks after it. A held write (see `Flips`_)
+is sent once its hold ends. The response of every ring access is first valid
+(``o_axil_bvalid`` or ``o_axil_rvalid`` high) exactly 17 clocks after its send
+clock.
+
+With *r* the first clock of the response, each unit meets the access in the
+clock given below. A read returns the register as it is in that clock, and a
+written register holds its new value from the next clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Clock of the access
+     - New value from
+   * - parser
+     - *r* - 16
+     - *r* - 15
+   * - stage *k*
+     - *r* - 15 + *k*
+     - *r* - 14 + *k*
+   * - deparser
+     - *r* - 3
+     - *r* - 2
+   * - digest
+     - *r* - 2
+     - *r* - 1
+
+Each packet reads an unbanked register of the parser, deparser or digest in
+one clock, so it always sees the whole old or the whole new value. Which one
+follows from the clock in which the packet reads the register, so the
+boundary is exact and has no window of free order. With *r* again the first
+clock of the write's response, *a* the clock that accepts a header, *L* the
+latency of the program (see `Latency`_) and *d* = *a* + *L* the clock of the
+packet's ``o_tm_valid``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Register
+     - Read for a packet
+     - The packet sees the new value when
+   * - ``PARSER_CFG``
+     - as the packet enters the parser, in clock *a* + 2
+     - *a* >= *r* - 17
+   * - ``EMIT[i]``
+     - as the packet enters the deparser, in clock *d* - 8
+     - *d* >= *r* + 6
+   * - ``FIELD[t][i]``
+     - as the packet enters the digest unit, in clock *d* - 8
+     - *d* >= *r* + 7
+   * - ``CTRL.first_table``
+     - as the header is accepted, in clock *a*
+     - *a* >= *r*
+
+``CTRL`` is a global register, and its write response comes in the clock after
+its check clock, so a header accepted in the check clock still starts at the
+old first table. Because *L* is at least 48, every header accepted in or after
+clock *r* - 42 sees a new ``EMIT`` entry, and packets in flight when the write
+is issued can see it too, while a new ``PARSER_CFG`` reaches only headers
+accepted from 17 clocks before the response.
+
+The limiter takes ``RATE`` and ``BURST`` through two registers of its own. The
+edges that end clock *r* + 1 and every later clock add the new ``RATE`` and
+cap the bucket at the new ``BURST``, and the edge that ends clock *r* still
+uses the old values. A bucket above a lowered cap is cut to it at the first of
+these edges.
+
 Reset and initialization
 ========================
 
@@ -1516,9 +1597,10 @@ Requests that meet
    * - A parser entry commit under traffic
      - Each transition uses the whole old or the whole new entry; which one a
        packet in flight meets is free.
-   * - A ring write under traffic to ``PARSER_CFG``, ``EMIT``, a digest
+   * - A write under traffic to ``PARSER_CFG``, ``EMIT``, a digest
        register or ``CTRL.first_table``
-     - Packets in flight may see the old or the new value; the order is free.
+     - Each packet sees the whole old or the whole new value, decided by the
+       clock in which it reads the register (see `Ring timing`_).
    * - A ring write to a banked register under traffic
      - It reaches the shadow bank and is seen only after a flip.
    * - A ring write to a banked register during a flip of that stage
