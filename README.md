@@ -293,12 +293,6 @@ Checks that are partial:
   `return` in a function, so such arms show as holes.
 
 Weaknesses and limits:
-- The specification leaves four points open that a verifier would need:
-  when a slot starts and stops counting in `IN_FLIGHT`, the clock after
-  which every packet sees a ring write to `PARSER_CFG`, `EMIT`, a digest
-  register or `CTRL.first_table` (the tests allow 20 clocks after the write's
-  answer), which bank the metadata `bank` bit gives for a stage whose table
-  did not run, and the width of `PKT_IN` and `PKT_OUT`.
 - The input budget covers the control unit's 46 ps clock tree, but the RAM
   units' trees reach 83 to 258 ps at the fast corner and hold carries the
   full 50 ps uncertainty, so their short paths are still padded with hold
