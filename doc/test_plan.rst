@@ -614,6 +614,11 @@ Unit benches
      - the RAM wrappers in the flop and macro builds against an array model
    * - ``model``
      - the reference model against hand-computed values
+   * - ``layout``
+     - every offset, field, code and size of the register header against
+       the packages and against the numbers that the interface specification
+       gives, with field positions found by packing one field as ones; the
+       header may define no name that the bench leaves uncompared
 
 Formal proofs
 =============
