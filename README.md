@@ -293,6 +293,13 @@ Checks that are partial:
   `return` in a function, so such arms show as holes.
 
 Weaknesses and limits:
+- The register header gives offsets, codes and the fields of the command,
+  ternary action, gateway comparison, action map, SALU control and VLIW
+  slot words, but no fields for `TABLE_CTRL`, `EXACT_KEY`, `NEXT_TABLE`,
+  `MISS_ACTION`, `MISS_RESOURCE`, `WAY0_ROWS`, `WAY1_ROWS`, `TERN_KEY`,
+  `STAGE_STATUS`, `PARSER_CFG`, the parser entry words, `EMIT`, the digest
+  `FIELD` words or the exact entry's word 4. Software codes these by hand
+  from the specification, and the `layout` bench cannot compare them.
 - The specification leaves four points open that a verifier would need:
   when a slot starts and stops counting in `IN_FLIGHT`, the clock after
   which every packet sees a ring write to `PARSER_CFG`, `EMIT`, a digest
