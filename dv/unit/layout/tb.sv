@@ -5,8 +5,8 @@ module tb;
   import pzl_cfg_pkg::*;
 
   // definitions in the register header, the include guard left out
-  localparam int unsigned HEADER_DEFINITIONS = 199;
-  localparam int unsigned MIN_ITEMS = 714;
+  localparam int unsigned HEADER_DEFINITIONS = 241;
+  localparam int unsigned MIN_ITEMS = 848;
   localparam longint unsigned ALL = 32'hFFFF_FFFF;
 
   import "DPI-C" function int pzl_layout_known(input string name);
@@ -172,16 +172,22 @@ module tb;
   endfunction
 
   // packed images for field positions
-  slot_t        slot;
-  tern_entry_t  tern_entry;
-  tern_pair_t   tern_pair;
-  exact_entry_t exact_entry;
-  meter_row_t   meter_row;
-  gw_cfg_t      gw_cfg;
-  gw_cmp_t      gw_cmp;
-  action_map_t  action_map;
-  salu_ctrl_t   salu_ctrl;
-  vliw_slot_t   vliw_slot;
+  slot_t         slot;
+  tern_entry_t   tern_entry;
+  tern_pair_t    tern_pair;
+  exact_entry_t  exact_entry;
+  meter_row_t    meter_row;
+  gw_cfg_t       gw_cfg;
+  gw_cmp_t       gw_cmp;
+  action_map_t   action_map;
+  salu_ctrl_t    salu_ctrl;
+  vliw_slot_t    vliw_slot;
+  ctrl_t         ctrl;
+  parser_entry_t parser_entry;
+  extract_t      extraction;
+  stage_cfg_t    stage_cfg;
+  emit_entry_t   emit_entry;
+  digest_field_t digest_field;
 
   // ternary action fields by name, into both staging images
   task automatic tern_action_field(string field, int unsigned valid, int unsigned res_idx,
@@ -268,6 +274,10 @@ module tb;
     check_all("PZL_STATUS_FLIP_PENDING", hdr("PZL_STATUS_FLIP_PENDING"),
               1 << STATUS_FLIP_PENDING_BIT, 'h8);
 
+    check_all("PZL_CREDITS_MASK", hdr("PZL_CREDITS_MASK"), ones(CREDIT_W), 'hFFF);
+    // the packages give the in-flight count no width
+    check_spec("PZL_IN_FLIGHT_MASK", hdr("PZL_IN_FLIGHT_MASK"), 'hFFFF);
+
     check_all("PZL_ERR_REFUSED", hdr("PZL_ERR_REFUSED"), 1 << ERR_REFUSED_BIT, 'h01);
     check_all("PZL_ERR_UNCLAIMED", hdr("PZL_ERR_UNCLAIMED"), 1 << ERR_UNCLAIMED_BIT, 'h02);
     check_all("PZL_ERR_CREDIT_OVF", hdr("PZL_ERR_CREDIT_OVF"), 1 << ERR_CREDIT_OVF_BIT, 'h04);
@@ -292,6 +302,16 @@ module tb;
               ) << CMD_TABLE_LSB, 'h0F0);
     check_all("PZL_CMD_WORD stage field", hdr_call("PZL_CMD_WORD", 0, 0, ALL), ones(STAGE_IDX_W
               ) << CMD_STAGE_LSB, 'hF00);
+
+    // Control plane, Error handling and Flips: CMD_ADDR
+    check_all("PZL_CMD_ADDR_MASK", hdr("PZL_CMD_ADDR_MASK"), ones($bits(ctrl.addr)), 'hFFFF);
+    for (int k = 0; k < NUM_STAGES; k++) begin
+      ctrl = '0;
+      ctrl.flip_mask[k] = 1'b1;
+      check_all($sformatf("PZL_FLIP_STAGE(%0d)", k), hdr_call("PZL_FLIP_STAGE", k),
+                64'(ctrl.flip_mask), 64'd1 << k);
+    end
+    check_all("PZL_FLIP_ALL", hdr("PZL_FLIP_ALL"), ones($bits(ctrl.flip_mask)), 'hFFF);
 
     // table ids
     check_all("PZL_TBL_EXACT", hdr("PZL_TBL_EXACT"), TBL_EXACT, 0);
@@ -322,8 +342,11 @@ module tb;
     check_all("PZL_SALU_ROWS", hdr("PZL_SALU_ROWS"), SALU_ROWS, 4096);
     check_all("PZL_COUNTER_PAIRS", hdr("PZL_COUNTER_PAIRS"), COUNTER_ROWS, 8192);
     check_all("PZL_METERS", hdr("PZL_METERS"), METER_ROWS, 1024);
-    check_package_spec("instruction chunks", VLIW_CHUNKS, 14);
-    check_package_spec("instruction chunk staging words", VLIW_CHUNK_W / 32, 20);
+    check_all("PZL_INSTR_CHUNKS", hdr("PZL_INSTR_CHUNKS"), VLIW_CHUNKS, 14);
+    check_all("PZL_INSTR_WORDS", hdr("PZL_INSTR_WORDS"), VLIW_CHUNK_W / 32, 20);
+    check_all("PZL_AD_ROWS", hdr("PZL_AD_ROWS"), AD_ROWS, 4096);
+    check_all("PZL_AD_WORDS", hdr("PZL_AD_WORDS"), AD_W / 32, 8);
+    check_all("PZL_SALU_ROW_WORDS", hdr("PZL_SALU_ROW_WORDS"), SALU_ROW_W / 32, 4);
     check_package_spec("slots per instruction chunk", VLIW_CHUNK_SLOTS, 16);
 
     // staging words of a ternary entry and a chained entry
@@ -357,6 +380,23 @@ module tb;
 
     // exact entry: key in words 0 to 3, the rest in word 4
     check_package_spec("exact entry width", $bits(exact_entry_t), 160);
+    check_all("PZL_EXACT_WORDS", hdr("PZL_EXACT_WORDS"), $bits(exact_entry_t) / 32, 5);
+    exact_entry = '0;
+    exact_entry.action = '1;
+    check_all("PZL_EXACT_ACT_WORD action field", hdr_call("PZL_EXACT_ACT_WORD", 0, 0, 0, ALL),
+              32'(exact_entry >> (4 * 32)), 'h0000_001F);
+    exact_entry = '0;
+    exact_entry.ad_addr = '1;
+    check_all("PZL_EXACT_ACT_WORD ad_addr field", hdr_call("PZL_EXACT_ACT_WORD", 0, 0, ALL, 0),
+              32'(exact_entry >> (4 * 32)), 'h0001_FFE0);
+    exact_entry = '0;
+    exact_entry.res_idx = '1;
+    check_all("PZL_EXACT_ACT_WORD res_idx field", hdr_call("PZL_EXACT_ACT_WORD", 0, ALL, 0, 0),
+              32'(exact_entry >> (4 * 32)), 'h7FFE_0000);
+    exact_entry = '0;
+    exact_entry.valid = '1;
+    check_all("PZL_EXACT_ACT_WORD valid field", hdr_call("PZL_EXACT_ACT_WORD", ALL, 0, 0, 0),
+              32'(exact_entry >> (4 * 32)), 'h8000_0000);
     exact_entry = '0;
     exact_entry.key = '1;
     check_position("exact entry key", 1024'(exact_entry), 0, 128);
@@ -419,6 +459,50 @@ module tb;
     check_spec("PZL_PSTAGING(19), last parser staging word", hdr_call("PZL_PSTAGING", 19), 'h14C);
     check_all("PZL_PCOMMIT", hdr("PZL_PCOMMIT"), PREG_COMMIT, 'h180);
     check_all("PZL_PLOAD", hdr("PZL_PLOAD"), PREG_LOAD, 'h184);
+    check_field("PZL_PARSER_CFG_WORD state field", hdr_call("PZL_PARSER_CFG_WORD", ALL, 0),
+                PARSER_STATE_W, 'h00FF);
+    check_field("PZL_PARSER_CFG_WORD la_off field", hdr_call("PZL_PARSER_CFG_WORD", 0, ALL), $bits(
+                parser_entry.next_la_off), 'hFF00);
+
+    // Parser: entry count
+    check_all("PZL_PARSER_ENTRIES", hdr("PZL_PARSER_ENTRIES"), PARSER_ENTRIES, 256);
+
+    // Control plane, Configuration ring: parser entry words
+    // parser_entry_t is the stored entry, not the staging image, so word numbers come from
+    // the specification alone and fields are checked by width
+    check_spec("PZL_PENTRY_LA_VALUE", hdr("PZL_PENTRY_LA_VALUE"), 0);
+    check_spec("PZL_PENTRY_LA_MASK", hdr("PZL_PENTRY_LA_MASK"), 1);
+    check_spec("PZL_PENTRY_MATCH", hdr("PZL_PENTRY_MATCH"), 2);
+    check_spec("PZL_PENTRY_NEXT", hdr("PZL_PENTRY_NEXT"), 3);
+    check_package_spec("lookahead value width", $bits(parser_entry.la_value), 32);
+    check_package_spec("lookahead mask width", $bits(parser_entry.la_mask), 32);
+    check_package_spec("parser extractions", PARSER_EXTRACTS, 16);
+    for (int i = 0; i < PARSER_EXTRACTS; i++) begin
+      check_spec($sformatf("PZL_PENTRY_EXTRACT(%0d)", i), hdr_call("PZL_PENTRY_EXTRACT", i), 4 + i);
+    end
+    check_all("PZL_PENTRY_EXTRACT(15), last parser staging word", hdr_call(
+              "PZL_PENTRY_EXTRACT", PARSER_EXTRACTS - 1), PARSER_ENTRY_WORDS - 1, 19);
+    check_field("PZL_PENTRY_MATCH_WORD valid field", hdr_call("PZL_PENTRY_MATCH_WORD", ALL, 0, 0),
+                $bits(parser_entry.valid), 'h8000_0000);
+    check_field("PZL_PENTRY_MATCH_WORD state_mask field", hdr_call(
+                "PZL_PENTRY_MATCH_WORD", 0, ALL, 0), $bits(parser_entry.state_mask), 'h0000_FF00);
+    check_field("PZL_PENTRY_MATCH_WORD state_value field", hdr_call(
+                "PZL_PENTRY_MATCH_WORD", 0, 0, ALL), $bits(parser_entry.state_value), 'h0000_00FF);
+    check_field("PZL_PENTRY_NEXT_WORD done field", hdr_call("PZL_PENTRY_NEXT_WORD", ALL, 0, 0, 0),
+                $bits(parser_entry.done), 'h0100_0000);
+    check_field("PZL_PENTRY_NEXT_WORD next_la_off field", hdr_call(
+                "PZL_PENTRY_NEXT_WORD", 0, ALL, 0, 0), $bits(parser_entry.next_la_off),
+                'h00FF_0000);
+    check_field("PZL_PENTRY_NEXT_WORD advance field", hdr_call("PZL_PENTRY_NEXT_WORD", 0, 0, ALL, 0
+                ), $bits(parser_entry.advance), 'h0000_FF00);
+    check_field("PZL_PENTRY_NEXT_WORD next_state field", hdr_call(
+                "PZL_PENTRY_NEXT_WORD", 0, 0, 0, ALL), $bits(parser_entry.next_state), 'h0000_00FF);
+    check_field("PZL_EXTRACT_WORD enable field", hdr_call("PZL_EXTRACT_WORD", ALL, 0, 0), $bits(
+                extraction.enable), 'h8000_0000);
+    check_field("PZL_EXTRACT_WORD cont field", hdr_call("PZL_EXTRACT_WORD", 0, ALL, 0), $bits(
+                extraction.cont), 'h0000_FF00);
+    check_field("PZL_EXTRACT_WORD offset field", hdr_call("PZL_EXTRACT_WORD", 0, 0, ALL), $bits(
+                extraction.offset), 'h0000_00FF);
 
     // stage registers
     check_all("PZL_TABLE_CTRL", hdr("PZL_TABLE_CTRL"), SREG_TABLE_CTRL, 'h000);
@@ -431,12 +515,12 @@ module tb;
     check_all("PZL_WAY0_ROWS", hdr("PZL_WAY0_ROWS"), SREG_WAY0_ROWS, 'h01C);
     check_all("PZL_WAY1_ROWS", hdr("PZL_WAY1_ROWS"), SREG_WAY1_ROWS, 'h020);
     check_all("PZL_TERN_KEY", hdr("PZL_TERN_KEY"), SREG_TERN_KEY, 'h024);
-    check_package_spec("exact key bytes", EXACT_KEY_BYTES, 16);
+    check_all("PZL_EXACT_KEY_BYTES", hdr("PZL_EXACT_KEY_BYTES"), EXACT_KEY_BYTES, 16);
     for (int j = 0; j < EXACT_KEY_BYTES; j++) begin
       check_all($sformatf("PZL_EXACT_KEY_SEL(%0d)", j), hdr_call("PZL_EXACT_KEY_SEL", j),
                 SREG_EXACT_KEY_SEL + 4 * j, 'h040 + 4 * j);
     end
-    check_package_spec("ternary key bytes", TERN_KEY_BYTES, 40);
+    check_all("PZL_TERN_KEY_BYTES", hdr("PZL_TERN_KEY_BYTES"), TERN_KEY_BYTES, 40);
     for (int j = 0; j < TERN_KEY_BYTES; j++) begin
       check_all($sformatf("PZL_TERN_KEY_SEL(%0d)", j), hdr_call("PZL_TERN_KEY_SEL", j),
                 SREG_TERN_KEY_SEL + 4 * j, 'h080 + 4 * j);
@@ -475,6 +559,36 @@ module tb;
     check_all("PZL_DEPENDENCY", hdr("PZL_DEPENDENCY"), SREG_DEPENDENCY, 'h800);
     check_all("PZL_STAGE_STATUS", hdr("PZL_STAGE_STATUS"), SREG_STATUS, 'h804);
 
+    // Control plane, Configuration ring: stage register fields
+    check_field("PZL_KEY_SEL_MASK, exact key select", hdr("PZL_KEY_SEL_MASK"), $bits(
+                stage_cfg.key_sel[0]), 'h1FF);
+    check_field("PZL_KEY_SEL_MASK, ternary key select", hdr("PZL_KEY_SEL_MASK"), $bits(
+                stage_cfg.tern_sel[0]), 'h1FF);
+    check_field("PZL_TABLE_CTRL_WORD enable field", hdr_call("PZL_TABLE_CTRL_WORD", ALL, 0), $bits(
+                stage_cfg.enable), 'h1);
+    check_field("PZL_TABLE_CTRL_WORD kind field", hdr_call("PZL_TABLE_CTRL_WORD", 0, ALL), $bits(
+                stage_cfg.kind), 'h6);
+    check_field("PZL_NEXT_TABLE_WORD hit field", hdr_call("PZL_NEXT_TABLE_WORD", ALL, 0), $bits(
+                stage_cfg.hit_next), 'h0F);
+    check_field("PZL_NEXT_TABLE_WORD miss field", hdr_call("PZL_NEXT_TABLE_WORD", 0, ALL), $bits(
+                stage_cfg.miss_next), 'hF0);
+    check_field("PZL_MISS_ACTION_WORD action field", hdr_call("PZL_MISS_ACTION_WORD", ALL, 0),
+                $bits(stage_cfg.miss_action), 'h0_001F);
+    check_field("PZL_MISS_ACTION_WORD ad_addr field", hdr_call("PZL_MISS_ACTION_WORD", 0, ALL),
+                $bits(stage_cfg.miss_ad_addr), 'hF_FF00);
+    check_field("PZL_MISS_RESOURCE_MASK", hdr("PZL_MISS_RESOURCE_MASK"), $bits(
+                stage_cfg.miss_res_idx), 'h3FFF);
+    check_field("PZL_WAY_ROWS_WORD mask field, way 0", hdr_call("PZL_WAY_ROWS_WORD", ALL, 0), $bits(
+                stage_cfg.row_mask0), 'h0000_07FF);
+    check_field("PZL_WAY_ROWS_WORD base field, way 0", hdr_call("PZL_WAY_ROWS_WORD", 0, ALL), $bits(
+                stage_cfg.row_base0), 'h07FF_0000);
+    check_field("PZL_WAY_ROWS_WORD mask field, way 1", hdr_call("PZL_WAY_ROWS_WORD", ALL, 0), $bits(
+                stage_cfg.row_mask1), 'h0000_07FF);
+    check_field("PZL_WAY_ROWS_WORD base field, way 1", hdr_call("PZL_WAY_ROWS_WORD", 0, ALL), $bits(
+                stage_cfg.row_base1), 'h07FF_0000);
+    // the packages give STAGE_STATUS no field
+    check_spec("PZL_STAGE_STATUS_ACTIVE_BANK", hdr("PZL_STAGE_STATUS_ACTIVE_BANK"), 'h1);
+
     // Match-action stages, Match kinds, and the DEPENDENCY register
     check_all("PZL_MATCH_EXACT", hdr("PZL_MATCH_EXACT"), MATCH_EXACT, 0);
     check_all("PZL_MATCH_TERNARY", hdr("PZL_MATCH_TERNARY"), MATCH_TERNARY, 1);
@@ -499,6 +613,13 @@ module tb;
     check_all("PZL_GW_RUN_0", hdr("PZL_GW_RUN_0"), GW_RUN_0, 0);
     check_all("PZL_GW_RUN_1", hdr("PZL_GW_RUN_1"), GW_RUN_1, 1);
     check_all("PZL_GW_SKIP", hdr("PZL_GW_SKIP"), GW_SKIP, 2);
+    check_package_spec("gateway truth-table rows", GW_ROWS, 16);
+    for (int r = 0; r < GW_ROWS; r++) begin
+      gw_cfg = '0;
+      gw_cfg.table_bits[r] = '1;
+      check_all($sformatf("PZL_GW_TABLE_ROW(%0d) field", r), hdr_call("PZL_GW_TABLE_ROW", r, ALL),
+                32'(gw_cfg.table_bits), 64'h3 << (2 * r));
+    end
     gw_cmp = '0;
     gw_cmp.a_sel = '1;
     check_all("PZL_GW_CMP_WORD a field", hdr_call("PZL_GW_CMP_WORD", ALL, 0, 0, 0), 32'(gw_cmp),
@@ -539,6 +660,15 @@ module tb;
     action_map = '0;
     action_map.meter = '1;
     check_all("PZL_MAP_METER", hdr("PZL_MAP_METER"), 8'(action_map), 'h80);
+    // The word is taken by a part-select, because a right shift of this packed array by 32 or
+    // more under a size cast gave zero in Verilator 5.052.
+    for (int a = 0; a < NUM_ACTIONS; a++) begin
+      stage_cfg.action_map = '0;
+      stage_cfg.action_map[a] = '1;
+      check_all($sformatf("PZL_MAP_SHIFT(%0d) in ACTION_MAP(%0d)", a, a / 4), ones(
+                $bits(action_map_t)) << hdr_call("PZL_MAP_SHIFT", a),
+                32'(stage_cfg.action_map[4*(a/4)+:4]), 64'hFF << (8 * (a % 4)));
+    end
 
     // Match-action stages, Stateful ALUs
     check_all("PZL_CELL_8", hdr("PZL_CELL_8"), CELL_8, 0);
@@ -638,8 +768,14 @@ module tb;
       check_all($sformatf("PZL_EMIT(%0d)", e), hdr_call("PZL_EMIT", e), DREG_EMIT + 4 * e, 4 * e);
     end
     check_spec("PZL_EMIT(127), last emit entry", hdr_call("PZL_EMIT", 127), 'h1FC);
-    check_package_spec("digest types", DIGEST_TYPES, 8);
-    check_package_spec("digest fields per type", DIGEST_FIELDS, 16);
+    check_field("PZL_EMIT_WORD enable field", hdr_call("PZL_EMIT_WORD", ALL, 0, 0), $bits(
+                emit_entry.enable), 'h8000_0000);
+    check_field("PZL_EMIT_WORD cond field", hdr_call("PZL_EMIT_WORD", 0, ALL, 0), $bits(
+                emit_entry.cond), 'h0000_FF00);
+    check_field("PZL_EMIT_WORD cont field", hdr_call("PZL_EMIT_WORD", 0, 0, ALL), $bits(
+                emit_entry.cont), 'h0000_00FF);
+    check_all("PZL_DIGEST_TYPES", hdr("PZL_DIGEST_TYPES"), DIGEST_TYPES, 8);
+    check_all("PZL_DIGEST_FIELDS", hdr("PZL_DIGEST_FIELDS"), DIGEST_FIELDS, 16);
     for (int t = 0; t < DIGEST_TYPES; t++) begin
       for (int i = 0; i < DIGEST_FIELDS; i++) begin
         check_all($sformatf("PZL_DIGEST_FIELD(%0d, %0d)", t, i), hdr_call("PZL_DIGEST_FIELD", t, i),
@@ -651,6 +787,16 @@ module tb;
     check_all("PZL_DIGEST_SENT", hdr("PZL_DIGEST_SENT"), GREG_SENT, 'h208);
     check_all("PZL_DIGEST_DROP_TOKEN", hdr("PZL_DIGEST_DROP_TOKEN"), GREG_DROP_TOKEN, 'h20C);
     check_all("PZL_DIGEST_DROP_FULL", hdr("PZL_DIGEST_DROP_FULL"), GREG_DROP_FULL, 'h210);
+    check_field("PZL_DIGEST_FIELD_WORD enable field", hdr_call("PZL_DIGEST_FIELD_WORD", ALL, 0),
+                $bits(digest_field.enable), 'h8000_0000);
+    check_field("PZL_DIGEST_FIELD_WORD cont field", hdr_call("PZL_DIGEST_FIELD_WORD", 0, ALL),
+                $bits(digest_field.cont), 'h0000_00FF);
+    check_all("PZL_DIGEST_RECORD_UNITS", hdr("PZL_DIGEST_RECORD_UNITS"), TOKEN_ONE, 65536);
+    // the packages give RATE and BURST neither a width nor a reset value
+    check_spec("PZL_DIGEST_RATE_MASK", hdr("PZL_DIGEST_RATE_MASK"), 'hFF_FFFF);
+    check_spec("PZL_DIGEST_BURST_MASK", hdr("PZL_DIGEST_BURST_MASK"), 'hFFFF);
+    check_spec("PZL_DIGEST_RATE_RESET", hdr("PZL_DIGEST_RATE_RESET"), 65536);
+    check_spec("PZL_DIGEST_BURST_RESET", hdr("PZL_DIGEST_BURST_RESET"), 16);
 
     // Match-action stages, Actions
     check_all("PZL_VOP_NOP", hdr("PZL_VOP_NOP"), VOP_NOP, 0);
