@@ -11,9 +11,11 @@ through one AXI4-Lite slave.
 
 The block has one clock, ``i_clk`` (360 MHz), and one synchronous reset,
 ``i_rst_n``, asserted low. Every port is sampled and driven on the rising
-edge of ``i_clk``. The package files ``pzl_pkg``, ``pzl_phv_pkg`` and
-``pzl_cfg_pkg`` hold every width, field layout and register offset named
-here, and the testbench imports them.
+edge of ``i_clk``. Every width, field layout, encoding and register offset
+seen at the ports and in the registers is given in this document. The packages
+``pzl_pkg``, ``pzl_phv_pkg`` and ``pzl_cfg_pkg`` and the C register header
+implement them, and where one of them differs from this document, this
+document is right.
 
 This document states what is seen at the ports.
 
@@ -513,8 +515,44 @@ Actions
 The stage reads the 256-bit action-data word at the action-data address and
 instruction *action id* of its 32 instructions. An instruction has one slot
 per container, 224 in all, in container index order. A slot
-(``vliw_slot_t``, 40 bits, ``op`` in bits 3:0) writes ``dst = op(A, B)`` into
-its own container, with *w* the container's width:
+(``vliw_slot_t``, 40 bits) holds, from bit 0 upwards:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``op``
+     - operation, below
+   * - 4
+     - ``pred_en``
+     - predicate enable
+   * - 5
+     - ``pred_inv``
+     - predicate inversion
+   * - 7:6
+     - ``pred_idx``
+     - predicate bit
+   * - 9:8
+     - ``b_src``
+     - source of B: 0 action data, 1 immediate, 2 own container, 3 zero
+   * - 16:10
+     - ``a_sel``
+     - container A, as an index within the width group
+   * - 21:17
+     - ``b_field``
+     - action-data field
+   * - 37:22
+     - ``imm``
+     - immediate
+   * - 39:38
+     - reserved
+     - ignored, kept as written
+
+The slot writes ``dst = op(A, B)`` into its own container, with *w* the
+container's width:
 
 * A is container ``a_sel`` of the same width group (B, H or W), zero when
   ``a_sel`` is past the group's end.
@@ -1106,14 +1144,16 @@ Tables and their staging layout (table id in ``CMD[7:4]``):
      - meter 0 to 1023
      - 0 to 7 (``meter_row_t``)
 
-An entry in staging words is the packed structure from bit 0 upwards; for
-example exact entry 0 has its key in words 0 to 3 and
-``{valid, res_idx, ad_addr, action}`` in word 4 bits 31:0. A ternary entry has
-its value in words 0 to 4, its mask in words 5 to 9,
-``{valid, res_idx, ad_addr, action}`` in word 10 and ``{next_en, next_table}``
-in word 11 bits 4:0. A chained entry has the low value and mask in words 0 to
-9, the high value and mask in words 10 to 19, and the action fields in words
-20 and 21. Writing it sets both entries valid or invalid together and gives
+An entry in staging words is the packed structure from bit 0 upwards, the low
+bits of a field in the lower word. The action word of an exact or ternary
+entry is [31] ``valid``, [30:17] ``res_idx``, [16:5] ``ad_addr`` and [4:0]
+``action``. Exact entry 0 has its key in words 0 to 3 and its action word in
+word 4, and entry 1 the same in words 5 to 9. A ternary entry has its value in
+words 0 to 4, its mask in words 5 to 9, its action word in word 10 and
+[4] ``next_en`` and [3:0] ``next_table`` in word 11. A chained entry has the
+low value in words 0 to 4, the low mask in words 5 to 9, the high value in
+words 10 to 14, the high mask in words 15 to 19, its action word in word 20
+and ``next_en`` and ``next_table`` in word 21 as in word 11. Writing it sets both entries valid or invalid together and gives
 entry 2\ *p* + 1 the same action fields. Reading it returns the action fields
 of entry 2\ *p* and a valid bit that is the AND of the two entries' valid
 bits.
@@ -1280,7 +1320,7 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x014, 0x018
      - ``HASH_SEED0``, ``HASH_SEED1``
      - RW
-     - seeds of way 0 and way 1
+     - [31:0] seeds of way 0 and way 1
    * - 0x01C, 0x020
      - ``WAY0_ROWS``, ``WAY1_ROWS``
      - RW
@@ -1313,11 +1353,11 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x184 + 0x10 * *c*
      - ``GW_MASK[c]``
      - RW
-     - mask
+     - [31:0] mask
    * - 0x188 + 0x10 * *c*
      - ``GW_CONST[c]``
      - RW
-     - constant B
+     - [31:0] constant B
    * - 0x200 + 4 * *m*
      - ``ACTION_MAP[m]``
      - RW
@@ -1332,11 +1372,11 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x244 + 0x40 * *s* + 0x10 * *i*
      - ``SALU_CONST0[s][i]``
      - RW
-     - C0
+     - [31:0] C0
    * - 0x248 + 0x40 * *s* + 0x10 * *i*
      - ``SALU_CONST1[s][i]``
      - RW
-     - C1
+     - [31:0] C1
    * - 0x24C + 0x40 * *s* + 0x10 * *i*
      - ``SALU_OPER[s][i]``
      - RW
