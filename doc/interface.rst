@@ -903,8 +903,37 @@ Reads and writes of addresses that no register answers, and writes to
 read-only registers, answer SLVERR and change nothing. These answers, and a
 ``wstrb`` other than ``4'hF``, set ``ERR_STATUS.bad_access`` and count in
 ``BAD_ACCESS``. Address bits 1:0 are ignored. Write-only registers read as zero with OKAY. Register bits that are
-not listed read as zero and ignore writes. Reads and writes are
+not listed read as zero and ignore writes. A read answered SLVERR returns
+zero data. Reads and writes are
 independent, and a read is answered while a write is held.
+
+Access order
+------------
+
+A write to a global register is applied at the end of the clock in which the
+slave takes it, the clock of the later of its AW and W handshakes, and
+``o_axil_bvalid`` rises for it in the next clock. A held write (see `Indirect
+table access`_) is likewise applied in the clock before its ``bvalid``. A read
+of a global register returns the register as it stands in the clock of its AR
+handshake. It includes every write whose ``bvalid`` rose in that clock or
+earlier and no write applied in that clock itself, so a read and a write of
+one register whose handshakes fall in the same clock return the old value.
+This holds for a write of one to clear ``ERR_STATUS`` too. In the same way a
+read includes the counter and status updates of earlier clocks and none of the
+clock of its AR handshake: ``PKT_IN`` read with its AR handshake in the clock
+in which a header is accepted does not yet count that header.
+
+The registers on the configuration ring are reached by one ring access at a
+time, in the order in which the requests reach the ring. A write asks for the
+ring in the clock in which the slave takes it and a read in the clock of its
+AR handshake, and a read goes first when both ask in the same clock. A ring
+read therefore returns the value of a ring write to the same register when
+its AR handshake comes in a later clock than the write's later handshake, and
+the old value when it comes in the same clock or earlier. Reads pass a write
+held by a flip (see `Flips`_) and return the old value until it is applied. A
+ring read samples its register in some clock between its AR handshake and its
+``rvalid``, so whether it includes an update that the unit makes in that
+window, such as a digest counter's, is free.
 
 Error handling
 --------------
@@ -915,7 +944,8 @@ error's cause and answer. A bit stays set until software writes a one to it,
 and an error raised in the clock of that write stays set. ``o_irq`` is high
 while any bit set in ``ERR_STATUS`` is also set in ``IRQ_EN``. The global
 block's counters are 16 bits wide, saturate at 65,535 and are cleared only by reset and by
-``ERR_CLEAR``. Clearing a status bit leaves its counter alone. A counter
+``ERR_CLEAR``. Clearing a status bit leaves its counter alone, and clearing a
+counter through ``ERR_CLEAR`` leaves its status bit alone. A counter
 cleared in the clock of one of its errors holds that error (it reads 1).
 
 .. list-table::
@@ -1052,7 +1082,8 @@ Global registers (``0x00000``):
    * - 0x100
      - ``CMD``
      - RW
-     - [2:0] op, [7:4] table, [11:8] stage; a write issues the command
+     - [2:0] op, [7:4] table, [11:8] stage; a write issues the command, and a
+       read returns the fields of the last command issued
    * - 0x104
      - ``CMD_ADDR``
      - RW
@@ -1085,12 +1116,24 @@ staging registers. ``CMD_STATUS.busy`` is set from the write of ``CMD`` until
 the slot has entered the pipeline and, for a read or a flip, until it has
 returned.
 
-While ``busy`` is set, a write to ``CMD``, ``CMD_ADDR`` or a staging register
-is held: the slave takes it, but applies it and answers only when ``busy``
-clears. Software therefore never loses an entry by issuing commands back to
-back, and a returning read never overwrites staging that software is
-refilling. A command whose op, stage or table is not listed answers SLVERR and
-sets ``ERR_STATUS.bad_cmd``. A control slot that no unit executes (an
+While ``busy`` is set, and until initialization is done, a write to ``CMD``,
+``CMD_ADDR`` or a staging register is held. The slave takes it, but applies it
+only at the end of the first clock in which a read would return
+``CMD_STATUS.busy`` = 0 and ``STATUS.init_done`` = 1, and ``o_axil_bvalid``
+rises for it in the next clock. A returning read writes its data into the
+staging registers at the clock edge at which ``busy`` clears, one clock before
+a held staging write is applied. Software therefore never loses an entry by
+issuing commands back to back, and a returning read never overwrites staging
+that software is refilling. A read of one of these registers while a write to
+it is held returns the value before that write.
+
+A ``CMD`` write is checked when it is applied, after any hold. It is a bad
+command unless its op is 1 to 4 and, for ops 1 to 3, its table is 0 to 9 and
+its stage 0 to 11. A flip ignores the table and stage fields and bits 15:12 of
+``CMD_ADDR``. A bad command answers SLVERR, sets ``ERR_STATUS.bad_cmd`` and
+counts in ``BAD_CMD``. It sends no slot and changes no other register, so
+``CMD`` still reads the last command issued and ``CMD_STATUS.unclaimed``
+keeps its value. A control slot that no unit executes (an
 address beyond the table's size) sets ``ERR_STATUS.unclaimed`` and
 ``CMD_STATUS.unclaimed``, and a read of it returns zero data.
 ``CMD_STATUS.unclaimed`` stays set until the next write of ``CMD``. A posted
