@@ -1475,30 +1475,43 @@ Digest registers:
      - RO
      - records dropped at a full FIFO
 
-The three counters are 32 bits wide and wrap. Reset values are zero except
-``RATE`` (65,536) and ``BURST`` (16).
+The three counters are 32 bits wide and wrap.
 
 Reset and initialization
 ========================
 
 Reset clears all control state and sets every register to its reset value:
 ingress disabled, all stages disabled in both banks, bank 0 active, parser
-entries, stash entries and deparser entries invalid, credits zero. While
+entries, stash entries and deparser entries invalid, credits zero. Every
+register but ``ID``, ``RATE`` (65,536) and ``BURST`` (16) resets to zero. This
+includes ``CTRL``, ``IRQ_EN``, ``CMD``, ``CMD_ADDR``, the staging registers,
+``PARSER_CFG``, the parser staging, both banks of every banked stage
+register, ``DEPENDENCY`` (match), ``EMIT`` and the digest ``FIELD``
+registers. While
 ``i_rst_n`` is low no AXI4-Lite channel is ready, ``o_hdr_ready``,
 ``o_tm_valid``, ``o_axis_tvalid`` and ``o_irq`` are low, and credits are not
 counted.
 
 After reset the block sends one initialization slot per RAM row, 8,192 in all.
 Slot *r* writes zero into row *r* of every RAM that has that row: both exact
-ways, the action data, row *r* of every instruction chunk, the ternary action
-fields, both SALU arrays, the counters and the meters. Initialization
+ways, the action data, row *r* of every instruction chunk, ternary entry *r*
+(value, mask, valid bit and action fields), both SALU arrays, the counters and
+the meters. After initialization every exact, stash and ternary entry is
+therefore invalid with all its fields zero, so the first lookup misses, every
+instruction slot is zero (``NOP``), and every action-data row, register cell,
+counter pair and meter row is zero. A parser entry not committed since reset is
+invalid, and ``PLOAD`` copies zeros from it. Initialization
 and flip slots never set the unclaimed status. ``STATUS.init_done``
 is set once the last of them has entered the pipeline. Register accesses work
 from the first clock after reset. The initialization slots are still in the
 pipeline for about 140 clocks after ``init_done`` is set, so ``STATUS.idle``
-rises only then. Commands are held, like a command while
-busy, until initialization is done, and the header port stays not ready until
-then.
+rises only then. Writes to ``CMD``, ``CMD_ADDR`` and the staging registers
+are held until initialization is done (see `Indirect table access`_), while
+``CMD_STATUS.busy`` and ``STATUS[2]`` read 0. Other writes and every read are
+answered as usual, except that a ``CTRL`` write that changes ``deep`` and
+every ``DEPENDENCY`` write are refused until ``STATUS.idle`` is set, because
+the pipeline is not idle. The header port stays not ready until
+initialization is done.
 
 A reset in mid-traffic discards every slot in flight, including outstanding
 reads and flips. The TM's part is described under `Traffic manager port`_.
