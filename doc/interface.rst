@@ -69,7 +69,8 @@ Ports
    * - ``o_tm_valid``
      - out
      - 1
-     - one packet to the TM
+     - one packet to the TM; while it is low, ``o_tm_hdr``, ``o_tm_hdr_len``
+       and ``o_tm_meta`` carry no defined value
    * - ``o_tm_hdr``
      - out
      - 2048
@@ -134,7 +135,10 @@ or byte count above the packet length) is still accepted and still leaves the
 block exactly once. It is not parsed. Its parser error is ``BAD_HDR`` (4), its
 payload offset is 0, and only the ingress and parser containers are valid when
 it enters stage 0. Its timestamp still updates the meter time. ``ERR_STATUS.bad_hdr`` is set. The byte count container holds
-the value received, truncated to 9 bits.
+the value received, truncated to 9 bits. Apart from the parse it is an
+ordinary packet. It never re-enters the parser, its latency is that of every
+other packet of the program (see `Latency`_), and it runs the stages, the
+deparser and the digest unit like any other packet.
 
 The meter time is the running maximum of the accepted timestamps under a
 wrap-safe compare: a timestamp *t* replaces the held time *m* when
@@ -313,6 +317,18 @@ Fixed containers:
 
 The ingress and parser containers are valid on every packet.
 
+A valid bit decides only these things: the result of a gateway ``VALID``
+comparison (the bit of container A), whether an emit entry emits (the bit of
+its ``cond`` container), and the bit that a parser extraction, an action slot,
+a SALU output or the meter color leaves in the container it writes. Everywhere
+else the data of a container is used as it stands, whether its valid bit is
+set or not, as the metadata fields are. This holds for key bytes, the
+operands of the other gateway comparisons, the SALU operand P, the action slot
+operands A and B and the slot's own container, the packet length, meter time
+and pre-color that counters and meters read, the bytes that an emit entry
+emits, the digest type, the digest fields and the record head. ``INVALID``
+clears only the bit, so later stages still read the data.
+
 Parser
 ======
 
@@ -356,6 +372,13 @@ at a header boundary is parsed on with zero lookahead bytes, so it can end with
 ``TCAM_MISS`` or cleanly rather than with ``SHORT``. A packet with error code 0 had a
 clean parse. Errors never stop the packet.
 
+An extraction may name any container, the ingress containers (W62, W63 and
+H91 to H95) included, and then replaces the ingress value for the rest of the
+pipeline. H89 and H90 are written after the last transition's extractions, so
+an extraction into either is always overwritten. An extraction whose select is
+224 or more writes nothing and is left out of the ``SHORT`` check, whatever its
+offset.
+
 The parse depth changes only while the pipeline is idle (see `Refused
 operations`_). Parser entries are written through the configuration ring,
 and ``PCOMMIT`` takes effect between two transitions: every transition of
@@ -368,10 +391,18 @@ Match-action stages
 ===================
 
 Stage *k* (0 to 11) holds one logical table. A 4-bit next-table value rides
-with each packet. It starts at ``CTRL.first_table``. Stage *k* runs its table
-for a packet only when the stage is enabled in the packet's configuration bank,
-the packet's next-table value equals *k* and the gateway lets it run. The
-value 15 ends table execution, and so does any value below *k*. A stage that
+with each packet. It starts at ``CTRL.first_table`` as that field stands in
+the clock in which the header is accepted: a header accepted in the clock
+before ``o_axil_bvalid`` rises for a ``CTRL`` write starts at the old value,
+and a header accepted in the clock of that ``bvalid`` or later at the new one.
+
+Stage *k* runs its table for a packet only when the stage is enabled in the
+packet's configuration bank, the packet's next-table value equals *k* and the
+gateway lets it run. The value 15 ends table execution, and so does any value
+below *k*. A stage that is disabled in the packet's bank does not evaluate its
+gateway either, so a packet that reaches a disabled stage *k* with next-table
+value *k* leaves it with *k*, and no later stage runs for it. Software that
+takes a stage out of use points the tables ahead of it past it. A stage that
 does not run changes neither the PHV, nor the next-table value (except a
 gateway skip, below), nor any register cell, counter or meter, and the packet
 spends the same clocks in it.
@@ -862,7 +893,7 @@ The record is a 16-byte head followed by the field bytes:
    * - 1
      - number of field bytes
    * - 2, 3
-     - ingress port (H93 bits 8:0), most significant byte first
+     - container H93, all 16 bits, most significant byte first
    * - 4 to 9
      - timestamp ({H95, W63}), most significant byte first
    * - 10 to 15
@@ -873,9 +904,11 @@ The record is a 16-byte head followed by the field bytes:
 
 A record of *L* bytes leaves as ``ceil(L/16)`` beats. Record byte *n* is byte
 ``n mod 16`` of beat ``n / 16``. ``o_axis_tlast`` marks the last beat, whose
-``tkeep`` has its low ``L - 16*(beats-1)`` bits set. The stream follows the
+``tkeep`` has its low ``L - 16*(beats-1)`` bits set, and whose bytes above
+them are zero. The stream follows the
 AXI4-Stream rules: once ``tvalid`` is high, it and the beat stay unchanged
-until ``tready`` is high.
+until ``tready`` is high. While ``tvalid`` is low, ``tdata``, ``tkeep`` and
+``tlast`` carry no defined value.
 
 Records pass a token bucket and a FIFO of 16 records. The bucket holds up to
 ``BURST * 65536`` units and is zero after reset. At every clock edge, if a
