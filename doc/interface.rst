@@ -1247,13 +1247,9 @@ action data and instructions the zero is written into a one-port RAM in the
 first clock that no packet reads it. When a parser re-entry claims the clock
 behind a read-and-clear, the idle clock moves to the first clock that no
 re-entry claims, so every clock refused to a header has exactly one cause. A read returns zero in
-the staging words above the entry. A command to an address beyond a table's
+the staging words above the entry and in the bits above the entry in its last
+word (bits 31:5 of ternary word 11 and of chained word 21). A command to an address beyond a table's
 size is unclaimed, and so is an instruction chunk of 14 or 15.
-
-An instruction is written in 14 chunks, each its own control slot, and packets
-between two chunks see a mix of old and new slots. Software therefore writes a
-new instruction under an action id that no entry uses, and then points the
-entries or the miss action at it.
 
 Ordering of table writes
 ------------------------
@@ -1272,6 +1268,45 @@ returns the same action fields, so the order of hits decides nothing.
 Software must keep every key in at most one place outside a move, and must
 copy the resource index with the entry so that its state follows the key.
 
+Atomic updates
+--------------
+
+Each command writes one unit whole, at one place in the stream, and every
+packet sees either all of the old unit or all of the new one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Unit of one command
+   * - exact ways
+     - one row of one way, both of its entries
+   * - stash
+     - one entry of one bank
+   * - action data
+     - one 256-bit row
+   * - instructions
+     - one chunk of 16 slots
+   * - ternary entry
+     - value, mask, valid bit and action fields of one entry
+   * - chained ternary entry
+     - both entries of the pair, with their action fields
+   * - SALU rows, counter pairs, meter rows
+     - one row, one pair, one row
+
+Nothing larger is atomic under traffic. An instruction takes 14 commands, and
+packets between two chunks see a mix of old and new slots. Software therefore
+writes a new instruction under an action id that no entry uses, and then
+points the entries or the miss action at it. In the same way an entry is
+written after the action-data row and the instruction that it points to.
+Writes to banked stage registers reach the shadow bank only, and a flip makes
+the whole shadow bank of every stage in its mask active at one place in the
+stream (see `Flips`_). A parser entry is committed whole by ``PCOMMIT`` (see
+`Parser`_). Every other register write, to a global register,
+``PARSER_CFG``, an ``EMIT`` entry or a digest register, takes effect on its
+own, so a change that packets must see whole and that spans several of these
+registers is made while the ingress is disabled.
+
 Flips
 -----
 
@@ -1287,6 +1322,27 @@ the deparser. While it is outstanding, a ring write to a banked register
 (offset below ``0x800``) of a stage in the mask is held, so that software can
 write the new shadow bank immediately after issuing the flip. After a flip the
 shadow bank holds the previous configuration.
+
+A flip swaps the banked registers of each stage in its mask: ``TABLE_CTRL``,
+the key and hash settings, ``NEXT_TABLE``, ``MISS_ACTION``,
+``MISS_RESOURCE``, the gateway, the action map and the SALU instructions.
+Lookups also read the stash of the packet's bank. The way rows, action data,
+instructions, ternary entries, register arrays, counters and meters have one
+copy, which both banks share. A flip therefore retargets a whole exact table
+when the two banks use disjoint row ranges of the ways (``WAY0_ROWS`` and
+``WAY1_ROWS``), each with the stash of its own bank, and a keyless table
+through ``MISS_ACTION`` and ``MISS_RESOURCE``, provided that the action data,
+instructions and resource indices of the new table lie where the old table
+does not reach. A flip cannot retarget a ternary table. Its 256 entries have
+no base register and every lookup searches all of them, so a flip changes only
+how the ternary key is built and whether the table is searched. A ternary
+table is changed by entry writes, in stream order.
+
+A ring read of a banked register or of ``STAGE_STATUS`` of a stage in the mask
+returns the old shadow bank and active bank when its AR handshake comes before
+``o_axil_bvalid`` rises for the flip's ``CMD`` write, and the new ones when it
+comes in a clock in which ``STATUS.flip_pending`` reads 0 again. In between,
+which of the two it returns is free.
 
 Refused operations
 ------------------
@@ -1604,9 +1660,22 @@ Requests that meet
    * - A parser entry commit under traffic
      - Each transition uses the whole old or the whole new entry; which one a
        packet in flight meets is free.
-   * - A ring write under traffic to ``PARSER_CFG``, ``EMIT``, a digest
-       register or ``CTRL.first_table``
+   * - A ring write under traffic to ``PARSER_CFG``, ``EMIT`` or a digest
+       register
      - Packets in flight may see the old or the new value; the order is free.
+   * - A ``CTRL`` write that changes ``first_table`` while headers arrive
+     - Headers accepted before the clock in which ``o_axil_bvalid`` rises for
+       the write start at the old value, the others at the new one.
+   * - A read and a write of one global register with their handshakes in
+       the same clock
+     - The read returns the old value.
+   * - A ring read and a ring write of one register
+     - The read returns the old value when its AR handshake comes in the
+       clock of the write's later handshake or earlier, or while a flip holds
+       the write, and the new value otherwise.
+   * - A ring read of a banked register or ``STAGE_STATUS`` during a flip of
+       that stage
+     - The old or the new shadow bank; which one is free.
    * - A ring write to a banked register under traffic
      - It reaches the shadow bank and is seen only after a flip.
    * - A ring write to a banked register during a flip of that stage
