@@ -340,3 +340,17 @@ Weaknesses and limits:
 - After an interrupted top-level Verilator build its folder must be removed,
   because the hierarchical build then finds its verilation up to date and
   looks for a make file that was never written.
+- A flip retargets a whole exact or keyless table but not a ternary table,
+  whose 256 entries both banks share with no base register, so the
+  requirement that a flip retargets a whole table is met for exact and
+  keyless tables only (Pozzuoli-MAP interface, Flips).
+- A stage disabled in a packet's bank does not evaluate its gateway, so a
+  packet whose next-table value names that stage runs no later table.
+- During initialization `CMD_STATUS.busy` reads 0 while writes to `CMD`,
+  `CMD_ADDR` and the staging registers are held, and a held write stalls
+  every later write until `init_done` is set.
+- The digest record head carries all 16 bits of H93, as the specification
+  states, but the reference model sends its bits 8:0 only, so the two
+  differ when a program writes the high bits of H93. The reference model and
+  the test programs take the action slot layout from the RTL package rather
+  than from the specification.
