@@ -949,9 +949,10 @@ slave takes it, the clock of the later of its AW and W handshakes, and
 table access`_) is likewise applied in the clock before its ``bvalid``. A read
 of a global register returns the register as it stands in the clock of its AR
 handshake. It includes every write whose ``bvalid`` rose in that clock or
-earlier and no write applied in that clock itself, so a read and a write of
-one register whose handshakes fall in the same clock return the old value.
-This holds for a write of one to clear ``ERR_STATUS`` too. In the same way a
+earlier and no write applied in that clock itself, so a read whose AR
+handshake falls in the clock of the later handshake of a write to the same
+register returns the old value. This holds for a write of one to clear
+``ERR_STATUS`` too. In the same way a
 read includes the counter and status updates of earlier clocks and none of the
 clock of its AR handshake: ``PKT_IN`` read with its AR handshake in the clock
 in which a header is accepted does not yet count that header.
@@ -1292,7 +1293,7 @@ packet sees either all of the old unit or all of the new one:
    * - chained ternary entry
      - both entries of the pair, with their action fields
    * - SALU rows, counter pairs, meter rows
-     - one row, one pair, one row
+     - one register row, one counter pair, one meter row
 
 Nothing larger is atomic under traffic. An instruction takes 14 commands, and
 packets between two chunks see a mix of old and new slots. Software therefore
