@@ -391,10 +391,8 @@ Match-action stages
 ===================
 
 Stage *k* (0 to 11) holds one logical table. A 4-bit next-table value rides
-with each packet. It starts at ``CTRL.first_table`` as that field stands in
-the clock in which the header is accepted: a header accepted in the clock
-before ``o_axil_bvalid`` rises for a ``CTRL`` write starts at the old value,
-and a header accepted in the clock of that ``bvalid`` or later at the new one.
+with each packet. It starts at ``CTRL.first_table`` (see `Ring timing`_ for
+the first header that sees a new value).
 
 Stage *k* runs its table for a packet only when the stage is enabled in the
 packet's configuration bank, the packet's next-table value equals *k* and the
@@ -423,8 +421,16 @@ Every banked stage register exists twice. Packets use the active bank, and
 the configuration ring reads and writes the shadow bank. When a flip marker
 whose stage mask has bit *k* set enters stage *k*, the stage swaps its banks,
 and every packet behind the marker uses the new active bank in that stage.
-Bit *k* of a packet's ``bank`` metadata field is the bank it used in stage
-*k*. Both banks are zero after reset, and bank 0 is active.
+Both banks are zero after reset, and bank 0 is active.
+
+Bit *k* of a packet's ``bank`` metadata field is the bank that was active in
+stage *k* when the packet entered it. Every stage sets its bit for every
+packet, whether or not its table runs, because the stage reads its enable,
+gateway and next-table settings from that bank to decide. A disabled stage, a
+gateway skip, a next-table value that does not name the stage and a keyless
+table therefore all give the active bank. A packet ahead of a flip marker in
+stream order carries the old bank in bit *k*, and a packet behind it the new
+one.
 
 Match kinds
 -----------
@@ -754,8 +760,8 @@ the counter enabled adds 1 to the packet count and its packet length (H92 bits
 Meters
 ------
 
-Each stage has 1,024 two-rate three-color meters after RFC 2698, "A Two Rate
-Three Color Marker". A packet with the meter enabled uses meter ``n mod 1024``.
+Each stage has 1,024 two-rate three-color meters after "A Two Rate Three Color
+Marker", section 3 (Metering) and section 4 (Marking). A packet with the meter enabled uses meter ``n mod 1024``.
 The meter row (``meter_row_t``, 256 bits) holds, from bit 0 upwards:
 
 .. list-table::
@@ -910,8 +916,10 @@ AXI4-Stream rules: once ``tvalid`` is high, it and the beat stay unchanged
 until ``tready`` is high. While ``tvalid`` is low, ``tdata``, ``tkeep`` and
 ``tlast`` carry no defined value.
 
-Records pass a token bucket and a FIFO of 16 records. The bucket holds up to
-``BURST * 65536`` units and is zero after reset. At every clock edge, if a
+Records pass a token bucket and a FIFO of 16 records. The record of a packet
+whose ``o_tm_valid`` is in clock *d* arrives at the edge that ends clock
+*d* - 3. The bucket holds up to ``BURST * 65536`` units and is zero after
+reset. At every clock edge, if a
 record arrives, the bucket holds at least 65,536 units and the FIFO holds
 fewer than 16 records, the record enters the FIFO, 65,536 units are taken
 and ``RATE`` units are added; otherwise ``RATE`` units are added. The bucket
@@ -947,27 +955,21 @@ A write to a global register is applied at the end of the clock in which the
 slave takes it, the clock of the later of its AW and W handshakes, and
 ``o_axil_bvalid`` rises for it in the next clock. A held write (see `Indirect
 table access`_) is likewise applied in the clock before its ``bvalid``. A read
-of a global register returns the register as it stands in the clock of its AR
-handshake. It includes every write whose ``bvalid`` rose in that clock or
-earlier and no write applied in that clock itself, so a read whose AR
+returns a global register as it stands in the clock of its AR handshake (see
+`Pipeline counters`_). It includes every write whose ``bvalid`` rose in that
+clock or earlier and no write applied in that clock itself, so a read whose AR
 handshake falls in the clock of the later handshake of a write to the same
-register returns the old value. This holds for a write of one to clear
-``ERR_STATUS`` too. In the same way a
-read includes the counter and status updates of earlier clocks and none of the
-clock of its AR handshake: ``PKT_IN`` read with its AR handshake in the clock
-in which a header is accepted does not yet count that header.
+register returns the old value. This holds for a read of ``ERR_STATUS`` in
+the clock of a write of one to clear it too. Counters and status bits that
+events update follow the same rule, and a read includes the updates of earlier
+clocks and none of its own clock.
 
-The registers on the configuration ring are reached by one ring access at a
-time, in the order in which the requests reach the ring. A write asks for the
-ring in the clock in which the slave takes it and a read in the clock of its
-AR handshake, and a read goes first when both ask in the same clock. A ring
-read therefore returns the value of a ring write to the same register when
-its AR handshake comes in a later clock than the write's later handshake, and
-the old value when it comes in the same clock or earlier. Reads pass a write
-held by a flip (see `Flips`_) and return the old value until it is applied. A
-ring read samples its register in some clock between its AR handshake and its
-``rvalid``, so whether it includes an update that the unit makes in that
-window, such as a digest counter's, is free.
+Two accesses to one ring register are ordered by the ring (see `Ring
+timing`_). A ring read returns the value of a ring write to the same register
+when its AR handshake comes in a later clock than the write's later
+handshake, and the old value when it comes in the same clock or earlier.
+Reads pass a write held by a flip (see `Flips`_) and return the old value
+until it is applied.
 
 Error handling
 --------------
@@ -1078,15 +1080,15 @@ Global registers (``0x00000``):
    * - 0x01C
      - ``IN_FLIGHT``
      - RO
-     - [15:0] slots of any kind in the pipeline
+     - [15:0] slots of any kind in the pipeline (see `Pipeline counters`_)
    * - 0x020
      - ``PKT_IN``
      - RO
-     - headers accepted, wrapping
+     - [31:0] headers accepted, wrapping from 0xFFFFFFFF to 0
    * - 0x024
      - ``PKT_OUT``
      - RO
-     - packets sent to the TM, wrapping
+     - [31:0] packets sent to the TM, wrapping from 0xFFFFFFFF to 0
    * - 0x028
      - ``UNCLAIMED``
      - RO
@@ -1136,6 +1138,39 @@ Global registers (``0x00000``):
 Software disables the ingress and waits for ``idle`` before changing the parse
 depth or a dependency setting, because with the ingress enabled
 ``o_hdr_ready`` is high in most clocks and the change is refused.
+
+Pipeline counters
+-----------------
+
+A read of a global register returns the value that the register holds in the
+clock of the read's address handshake. The clocks below are counted as in
+`Latency`_, and *L* is the latency of the program loaded.
+
+``IN_FLIGHT`` counts the slots that have entered the pipeline and not left it.
+A slot enters in the clock in which the ingress accepts it and leaves in the
+clock in which it reaches the end of the deparser, which for a packet is its
+clock of ``o_tm_valid``. Every kind of slot counts: headers (bad headers
+included), command slots for writes, reads, read-and-clears and flips (claimed
+or not) and initialization slots. All of them take *L* clocks, so a slot
+accepted in clock *a* is counted in clocks *a* + 1 to *a* + *L*. A read in
+the clock that accepts a slot does not see it, and a read in the clock of a
+packet's ``o_tm_valid`` still counts that packet. A parser re-entry is the
+same packet and is not counted again, and neither the idle clock behind a
+read-and-clear nor a clock claimed by a re-entry counts. The count is zero
+after reset and never exceeds *L*.
+
+A read or flip slot returns to the control unit as it enters the deparser.
+``CMD_STATUS.busy`` and ``STATUS.flip_pending`` are therefore clear from clock
+*a* + *L* - 6, while ``IN_FLIGHT`` still counts the slot up to clock *a* +
+*L*, and ``STATUS.idle`` rises only after that.
+
+``PKT_IN`` counts accepted headers, bad headers included, and ``PKT_OUT``
+counts clocks of ``o_tm_valid``. A header accepted in clock *a* is counted
+from clock *a* + 1, and a packet sent in clock *d* from clock *d* + 1. Both
+counters are 32 bits wide and wrap from 0xFFFFFFFF to 0. Only reset clears
+them. Reading them changes nothing, and there is no read-and-clear. In every
+clock ``IN_FLIGHT`` equals ``PKT_IN`` - ``PKT_OUT`` (modulo 2\ :sup:`32`)
+plus the command and initialization slots in the pipeline.
 
 Indirect table access
 ---------------------
@@ -1356,8 +1391,9 @@ SLVERR, ``ERR_STATUS.refused`` is set and ``REFUSED`` counts it.
 
 A write that passes the check goes ahead and its answer is OKAY. A
 ``DEPENDENCY`` write then travels the configuration ring, so it reaches the
-stages some clocks later and its response comes about 20 clocks after the
-check clock (more while ring reads are waiting, which go first). To keep
+stages some clocks later and its response comes 17 clocks after the ring
+sends it (see `Ring timing`_), which is the check clock unless a ring read
+goes first. To keep
 every header under one setting, ``o_hdr_ready`` is low in every clock from
 the check clock up to and including the first clock in which
 ``o_axil_bvalid`` is high for that write. This holds for a ``CTRL`` write that
@@ -1371,7 +1407,7 @@ Configuration ring
 ------------------
 
 Registers outside the global block are reached over the configuration ring.
-Their accesses complete in about 20 clocks. Unit bases:
+Unit bases:
 
 .. list-table::
    :header-rows: 1
@@ -1567,6 +1603,84 @@ Digest registers:
 
 The three counters are 32 bits wide and wrap.
 
+Ring timing
+-----------
+
+The ring is a loop of registers, one in each unit, in the order control unit,
+parser, stages 0 to 11, deparser and digest. It carries one access at a time
+and never stalls. An access is sent in the clock in which the ring takes it.
+When the ring is free, that is the check clock of a write (the later of its
+address and data handshakes) or the clock of a read's address handshake. A
+read and a write waiting in the same clock go read first, and an access
+waiting behind another is sent 17 clocks after it. A held write (see `Flips`_)
+is sent once its hold ends. The response of every ring access is first valid
+(``o_axil_bvalid`` or ``o_axil_rvalid`` high) exactly 17 clocks after its send
+clock.
+
+With *r* the first clock of the response, each unit meets the access in the
+clock given below. A read returns the register as it is in that clock, and a
+written register holds its new value from the next clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Clock of the access
+     - New value from
+   * - parser
+     - *r* - 16
+     - *r* - 15
+   * - stage *k*
+     - *r* - 15 + *k*
+     - *r* - 14 + *k*
+   * - deparser
+     - *r* - 3
+     - *r* - 2
+   * - digest
+     - *r* - 2
+     - *r* - 1
+
+Each packet reads an unbanked register of the parser, deparser or digest in
+one clock, so it always sees the whole old or the whole new value. Which one
+follows from the clock in which the packet reads the register, so the
+boundary is exact and has no window of free order. With *r* again the first
+clock of the write's response, *a* the clock that accepts a header, *L* the
+latency of the program (see `Latency`_) and *d* = *a* + *L* the clock of the
+packet's ``o_tm_valid``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Register
+     - Read for a packet
+     - The packet sees the new value when
+   * - ``PARSER_CFG``
+     - as the packet enters the parser, in clock *a* + 2
+     - *a* >= *r* - 17
+   * - ``EMIT[i]``
+     - as the packet enters the deparser, in clock *d* - 8
+     - *d* >= *r* + 6
+   * - ``FIELD[t][i]``
+     - as the packet enters the digest unit, in clock *d* - 8
+     - *d* >= *r* + 7
+   * - ``CTRL.first_table``
+     - as the header is accepted, in clock *a*
+     - *a* >= *r*
+
+``CTRL`` is a global register, and its write response comes in the clock after
+its check clock, so a header accepted in the check clock still starts at the
+old first table. Because *L* is at least 48, every header accepted in or after
+clock *r* - 42 sees a new ``EMIT`` entry, and packets in flight when the write
+is issued can see it too, while a new ``PARSER_CFG`` reaches only headers
+accepted from 17 clocks before the response.
+
+The limiter takes ``RATE`` and ``BURST`` through two registers of its own. The
+edges that end clock *r* + 1 and every later clock add the new ``RATE`` and
+cap the bucket at the new ``BURST``, and the edge that ends clock *r* still
+uses the old values. A bucket above a lowered cap is cut to it at the first of
+these edges.
+
 Reset and initialization
 ========================
 
@@ -1661,12 +1775,10 @@ Requests that meet
    * - A parser entry commit under traffic
      - Each transition uses the whole old or the whole new entry; which one a
        packet in flight meets is free.
-   * - A ring write under traffic to ``PARSER_CFG``, ``EMIT`` or a digest
-       register
-     - Packets in flight may see the old or the new value; the order is free.
-   * - A ``CTRL`` write that changes ``first_table`` while headers arrive
-     - Headers accepted before the clock in which ``o_axil_bvalid`` rises for
-       the write start at the old value, the others at the new one.
+   * - A write under traffic to ``PARSER_CFG``, ``EMIT``, a digest
+       register or ``CTRL.first_table``
+     - Each packet sees the whole old or the whole new value, decided by the
+       clock in which it reads the register (see `Ring timing`_).
    * - A read and a write of one global register with their handshakes in
        the same clock
      - The read returns the old value.
