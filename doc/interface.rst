@@ -11,9 +11,11 @@ through one AXI4-Lite slave.
 
 The block has one clock, ``i_clk`` (360 MHz), and one synchronous reset,
 ``i_rst_n``, asserted low. Every port is sampled and driven on the rising
-edge of ``i_clk``. The package files ``pzl_pkg``, ``pzl_phv_pkg`` and
-``pzl_cfg_pkg`` hold every width, field layout and register offset named
-here, and the testbench imports them.
+edge of ``i_clk``. Every width, field layout, encoding and register offset
+seen at the ports and in the registers is given in this document. The packages
+``pzl_pkg``, ``pzl_phv_pkg`` and ``pzl_cfg_pkg`` and the C register header
+implement them, and where one of them differs from this document, this
+document is right.
 
 This document states what is seen at the ports.
 
@@ -67,7 +69,8 @@ Ports
    * - ``o_tm_valid``
      - out
      - 1
-     - one packet to the TM
+     - one packet to the TM; while it is low, ``o_tm_hdr``, ``o_tm_hdr_len``
+       and ``o_tm_meta`` carry no defined value
    * - ``o_tm_hdr``
      - out
      - 2048
@@ -132,7 +135,10 @@ or byte count above the packet length) is still accepted and still leaves the
 block exactly once. It is not parsed. Its parser error is ``BAD_HDR`` (4), its
 payload offset is 0, and only the ingress and parser containers are valid when
 it enters stage 0. Its timestamp still updates the meter time. ``ERR_STATUS.bad_hdr`` is set. The byte count container holds
-the value received, truncated to 9 bits.
+the value received, truncated to 9 bits. Apart from the parse it is an
+ordinary packet. It never re-enters the parser, its latency is that of every
+other packet of the program (see `Latency`_), and it runs the stages, the
+deparser and the digest unit like any other packet.
 
 The meter time is the running maximum of the accepted timestamps under a
 wrap-safe compare: a timestamp *t* replaces the held time *m* when
@@ -311,6 +317,18 @@ Fixed containers:
 
 The ingress and parser containers are valid on every packet.
 
+A valid bit decides only these things: the result of a gateway ``VALID``
+comparison (the bit of container A), whether an emit entry emits (the bit of
+its ``cond`` container), and the bit that a parser extraction, an action slot,
+a SALU output or the meter color leaves in the container it writes. Everywhere
+else the data of a container is used as it stands, whether its valid bit is
+set or not, as the metadata fields are. This holds for key bytes, the
+operands of the other gateway comparisons, the SALU operand P, the action slot
+operands A and B and the slot's own container, the packet length, meter time
+and pre-color that counters and meters read, the bytes that an emit entry
+emits, the digest type, the digest fields and the record head. ``INVALID``
+clears only the bit, so later stages still read the data.
+
 Parser
 ======
 
@@ -354,6 +372,13 @@ at a header boundary is parsed on with zero lookahead bytes, so it can end with
 ``TCAM_MISS`` or cleanly rather than with ``SHORT``. A packet with error code 0 had a
 clean parse. Errors never stop the packet.
 
+An extraction may name any container, the ingress containers (W62, W63 and
+H91 to H95) included, and then replaces the ingress value for the rest of the
+pipeline. H89 and H90 are written after the last transition's extractions, so
+an extraction into either is always overwritten. An extraction whose select is
+224 or more writes nothing and is left out of the ``SHORT`` check, whatever its
+offset.
+
 The parse depth changes only while the pipeline is idle (see `Refused
 operations`_). Parser entries are written through the configuration ring,
 and ``PCOMMIT`` takes effect between two transitions: every transition of
@@ -366,10 +391,16 @@ Match-action stages
 ===================
 
 Stage *k* (0 to 11) holds one logical table. A 4-bit next-table value rides
-with each packet. It starts at ``CTRL.first_table``. Stage *k* runs its table
-for a packet only when the stage is enabled in the packet's configuration bank,
-the packet's next-table value equals *k* and the gateway lets it run. The
-value 15 ends table execution, and so does any value below *k*. A stage that
+with each packet. It starts at ``CTRL.first_table`` (see `Ring timing`_ for
+the first header that sees a new value).
+
+Stage *k* runs its table for a packet only when the stage is enabled in the
+packet's configuration bank, the packet's next-table value equals *k* and the
+gateway lets it run. The value 15 ends table execution, and so does any value
+below *k*. A stage that is disabled in the packet's bank does not evaluate its
+gateway either, so a packet that reaches a disabled stage *k* with next-table
+value *k* leaves it with *k*, and no later stage runs for it. Software that
+takes a stage out of use points the tables ahead of it past it. A stage that
 does not run changes neither the PHV, nor the next-table value (except a
 gateway skip, below), nor any register cell, counter or meter, and the packet
 spends the same clocks in it.
@@ -521,8 +552,44 @@ Actions
 The stage reads the 256-bit action-data word at the action-data address and
 instruction *action id* of its 32 instructions. An instruction has one slot
 per container, 224 in all, in container index order. A slot
-(``vliw_slot_t``, 40 bits, ``op`` in bits 3:0) writes ``dst = op(A, B)`` into
-its own container, with *w* the container's width:
+(``vliw_slot_t``, 40 bits) holds, from bit 0 upwards:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``op``
+     - operation, below
+   * - 4
+     - ``pred_en``
+     - predicate enable
+   * - 5
+     - ``pred_inv``
+     - predicate inversion
+   * - 7:6
+     - ``pred_idx``
+     - predicate bit
+   * - 9:8
+     - ``b_src``
+     - source of B: 0 action data, 1 immediate, 2 own container, 3 zero
+   * - 16:10
+     - ``a_sel``
+     - container A, as an index within the width group
+   * - 21:17
+     - ``b_field``
+     - action-data field
+   * - 37:22
+     - ``imm``
+     - immediate
+   * - 39:38
+     - reserved
+     - ignored, kept as written
+
+The slot writes ``dst = op(A, B)`` into its own container, with *w* the
+container's width:
 
 * A is container ``a_sel`` of the same width group (B, H or W), zero when
   ``a_sel`` is past the group's end.
@@ -832,7 +899,7 @@ The record is a 16-byte head followed by the field bytes:
    * - 1
      - number of field bytes
    * - 2, 3
-     - ingress port (H93 bits 8:0), most significant byte first
+     - container H93, all 16 bits, most significant byte first
    * - 4 to 9
      - timestamp ({H95, W63}), most significant byte first
    * - 10 to 15
@@ -843,9 +910,11 @@ The record is a 16-byte head followed by the field bytes:
 
 A record of *L* bytes leaves as ``ceil(L/16)`` beats. Record byte *n* is byte
 ``n mod 16`` of beat ``n / 16``. ``o_axis_tlast`` marks the last beat, whose
-``tkeep`` has its low ``L - 16*(beats-1)`` bits set. The stream follows the
+``tkeep`` has its low ``L - 16*(beats-1)`` bits set, and whose bytes above
+them are zero. The stream follows the
 AXI4-Stream rules: once ``tvalid`` is high, it and the beat stay unchanged
-until ``tready`` is high.
+until ``tready`` is high. While ``tvalid`` is low, ``tdata``, ``tkeep`` and
+``tlast`` carry no defined value.
 
 Records pass a token bucket and a FIFO of 16 records. The record of a packet
 whose ``o_tm_valid`` is in clock *d* arrives at the edge that ends clock
@@ -875,8 +944,32 @@ Reads and writes of addresses that no register answers, and writes to
 read-only registers, answer SLVERR and change nothing. These answers, and a
 ``wstrb`` other than ``4'hF``, set ``ERR_STATUS.bad_access`` and count in
 ``BAD_ACCESS``. Address bits 1:0 are ignored. Write-only registers read as zero with OKAY. Register bits that are
-not listed read as zero and ignore writes. Reads and writes are
+not listed read as zero and ignore writes. A read answered SLVERR returns
+zero data. Reads and writes are
 independent, and a read is answered while a write is held.
+
+Access order
+------------
+
+A write to a global register is applied at the end of the clock in which the
+slave takes it, the clock of the later of its AW and W handshakes, and
+``o_axil_bvalid`` rises for it in the next clock. A held write (see `Indirect
+table access`_) is likewise applied in the clock before its ``bvalid``. A read
+returns a global register as it stands in the clock of its AR handshake (see
+`Pipeline counters`_). It includes every write whose ``bvalid`` rose in that
+clock or earlier and no write applied in that clock itself, so a read whose AR
+handshake falls in the clock of the later handshake of a write to the same
+register returns the old value. This holds for a read of ``ERR_STATUS`` in
+the clock of a write of one to clear it too. Counters and status bits that
+events update follow the same rule, and a read includes the updates of earlier
+clocks and none of its own clock.
+
+Two accesses to one ring register are ordered by the ring (see `Ring
+timing`_). A ring read returns the value of a ring write to the same register
+when its AR handshake comes in a later clock than the write's later
+handshake, and the old value when it comes in the same clock or earlier.
+Reads pass a write held by a flip (see `Flips`_) and return the old value
+until it is applied.
 
 Error handling
 --------------
@@ -887,7 +980,8 @@ error's cause and answer. A bit stays set until software writes a one to it,
 and an error raised in the clock of that write stays set. ``o_irq`` is high
 while any bit set in ``ERR_STATUS`` is also set in ``IRQ_EN``. The global
 block's counters are 16 bits wide, saturate at 65,535 and are cleared only by reset and by
-``ERR_CLEAR``. Clearing a status bit leaves its counter alone. A counter
+``ERR_CLEAR``. Clearing a status bit leaves its counter alone, and clearing a
+counter through ``ERR_CLEAR`` leaves its status bit alone. A counter
 cleared in the clock of one of its errors holds that error (it reads 1).
 
 .. list-table::
@@ -1024,7 +1118,8 @@ Global registers (``0x00000``):
    * - 0x100
      - ``CMD``
      - RW
-     - [2:0] op, [7:4] table, [11:8] stage; a write issues the command
+     - [2:0] op, [7:4] table, [11:8] stage; a write issues the command, and a
+       read returns the fields of the last command issued
    * - 0x104
      - ``CMD_ADDR``
      - RW
@@ -1090,12 +1185,24 @@ staging registers. ``CMD_STATUS.busy`` is set from the write of ``CMD`` until
 the slot has entered the pipeline and, for a read or a flip, until it has
 returned.
 
-While ``busy`` is set, a write to ``CMD``, ``CMD_ADDR`` or a staging register
-is held: the slave takes it, but applies it and answers only when ``busy``
-clears. Software therefore never loses an entry by issuing commands back to
-back, and a returning read never overwrites staging that software is
-refilling. A command whose op, stage or table is not listed answers SLVERR and
-sets ``ERR_STATUS.bad_cmd``. A control slot that no unit executes (an
+While ``busy`` is set, and until initialization is done, a write to ``CMD``,
+``CMD_ADDR`` or a staging register is held. The slave takes it, but applies it
+only at the end of the first clock in which a read would return
+``CMD_STATUS.busy`` = 0 and ``STATUS.init_done`` = 1, and ``o_axil_bvalid``
+rises for it in the next clock. A returning read writes its data into the
+staging registers at the clock edge at which ``busy`` clears, one clock before
+a held staging write is applied. Software therefore never loses an entry by
+issuing commands back to back, and a returning read never overwrites staging
+that software is refilling. A read of one of these registers while a write to
+it is held returns the value before that write.
+
+A ``CMD`` write is checked when it is applied, after any hold. It is a bad
+command unless its op is 1 to 4 and, for ops 1 to 3, its table is 0 to 9 and
+its stage 0 to 11. A flip ignores the table and stage fields and bits 15:12 of
+``CMD_ADDR``. A bad command answers SLVERR, sets ``ERR_STATUS.bad_cmd`` and
+counts in ``BAD_CMD``. It sends no slot and changes no other register, so
+``CMD`` still reads the last command issued and ``CMD_STATUS.unclaimed``
+keeps its value. A control slot that no unit executes (an
 address beyond the table's size) sets ``ERR_STATUS.unclaimed`` and
 ``CMD_STATUS.unclaimed``, and a read of it returns zero data.
 ``CMD_STATUS.unclaimed`` stays set until the next write of ``CMD``. A posted
@@ -1149,14 +1256,16 @@ Tables and their staging layout (table id in ``CMD[7:4]``):
      - meter 0 to 1023
      - 0 to 7 (``meter_row_t``)
 
-An entry in staging words is the packed structure from bit 0 upwards; for
-example exact entry 0 has its key in words 0 to 3 and
-``{valid, res_idx, ad_addr, action}`` in word 4 bits 31:0. A ternary entry has
-its value in words 0 to 4, its mask in words 5 to 9,
-``{valid, res_idx, ad_addr, action}`` in word 10 and ``{next_en, next_table}``
-in word 11 bits 4:0. A chained entry has the low value and mask in words 0 to
-9, the high value and mask in words 10 to 19, and the action fields in words
-20 and 21. Writing it sets both entries valid or invalid together and gives
+An entry in staging words is the packed structure from bit 0 upwards, the low
+bits of a field in the lower word. The action word of an exact or ternary
+entry is [31] ``valid``, [30:17] ``res_idx``, [16:5] ``ad_addr`` and [4:0]
+``action``. Exact entry 0 has its key in words 0 to 3 and its action word in
+word 4, and entry 1 the same in words 5 to 9. A ternary entry has its value in
+words 0 to 4, its mask in words 5 to 9, its action word in word 10 and
+[4] ``next_en`` and [3:0] ``next_table`` in word 11. A chained entry has the
+low value in words 0 to 4, the low mask in words 5 to 9, the high value in
+words 10 to 14, the high mask in words 15 to 19, its action word in word 20
+and ``next_en`` and ``next_table`` in word 21 as in word 11. Writing it sets both entries valid or invalid together and gives
 entry 2\ *p* + 1 the same action fields. Reading it returns the action fields
 of entry 2\ *p* and a valid bit that is the AND of the two entries' valid
 bits.
@@ -1174,13 +1283,9 @@ action data and instructions the zero is written into a one-port RAM in the
 first clock that no packet reads it. When a parser re-entry claims the clock
 behind a read-and-clear, the idle clock moves to the first clock that no
 re-entry claims, so every clock refused to a header has exactly one cause. A read returns zero in
-the staging words above the entry. A command to an address beyond a table's
+the staging words above the entry and in the bits above the entry in its last
+word (bits 31:5 of ternary word 11 and of chained word 21). A command to an address beyond a table's
 size is unclaimed, and so is an instruction chunk of 14 or 15.
-
-An instruction is written in 14 chunks, each its own control slot, and packets
-between two chunks see a mix of old and new slots. Software therefore writes a
-new instruction under an action id that no entry uses, and then points the
-entries or the miss action at it.
 
 Ordering of table writes
 ------------------------
@@ -1199,6 +1304,45 @@ returns the same action fields, so the order of hits decides nothing.
 Software must keep every key in at most one place outside a move, and must
 copy the resource index with the entry so that its state follows the key.
 
+Atomic updates
+--------------
+
+Each command writes one unit whole, at one place in the stream, and every
+packet sees either all of the old unit or all of the new one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Unit of one command
+   * - exact ways
+     - one row of one way, both of its entries
+   * - stash
+     - one entry of one bank
+   * - action data
+     - one 256-bit row
+   * - instructions
+     - one chunk of 16 slots
+   * - ternary entry
+     - value, mask, valid bit and action fields of one entry
+   * - chained ternary entry
+     - both entries of the pair, with their action fields
+   * - SALU rows, counter pairs, meter rows
+     - one register row, one counter pair, one meter row
+
+Nothing larger is atomic under traffic. An instruction takes 14 commands, and
+packets between two chunks see a mix of old and new slots. Software therefore
+writes a new instruction under an action id that no entry uses, and then
+points the entries or the miss action at it. In the same way an entry is
+written after the action-data row and the instruction that it points to.
+Writes to banked stage registers reach the shadow bank only, and a flip makes
+the whole shadow bank of every stage in its mask active at one place in the
+stream (see `Flips`_). A parser entry is committed whole by ``PCOMMIT`` (see
+`Parser`_). Every other register write, to a global register,
+``PARSER_CFG``, an ``EMIT`` entry or a digest register, takes effect on its
+own, so a change that packets must see whole and that spans several of these
+registers is made while the ingress is disabled.
+
 Flips
 -----
 
@@ -1214,6 +1358,27 @@ the deparser. While it is outstanding, a ring write to a banked register
 (offset below ``0x800``) of a stage in the mask is held, so that software can
 write the new shadow bank immediately after issuing the flip. After a flip the
 shadow bank holds the previous configuration.
+
+A flip swaps the banked registers of each stage in its mask: ``TABLE_CTRL``,
+the key and hash settings, ``NEXT_TABLE``, ``MISS_ACTION``,
+``MISS_RESOURCE``, the gateway, the action map and the SALU instructions.
+Lookups also read the stash of the packet's bank. The way rows, action data,
+instructions, ternary entries, register arrays, counters and meters have one
+copy, which both banks share. A flip therefore retargets a whole exact table
+when the two banks use disjoint row ranges of the ways (``WAY0_ROWS`` and
+``WAY1_ROWS``), each with the stash of its own bank, and a keyless table
+through ``MISS_ACTION`` and ``MISS_RESOURCE``, provided that the action data,
+instructions and resource indices of the new table lie where the old table
+does not reach. A flip cannot retarget a ternary table. Its 256 entries have
+no base register and every lookup searches all of them, so a flip changes only
+how the ternary key is built and whether the table is searched. A ternary
+table is changed by entry writes, in stream order.
+
+A ring read of a banked register or of ``STAGE_STATUS`` of a stage in the mask
+returns the old shadow bank and active bank when its AR handshake comes before
+``o_axil_bvalid`` rises for the flip's ``CMD`` write, and the new ones when it
+comes in a clock in which ``STATUS.flip_pending`` reads 0 again. In between,
+which of the two it returns is free.
 
 Refused operations
 ------------------
@@ -1324,7 +1489,7 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x014, 0x018
      - ``HASH_SEED0``, ``HASH_SEED1``
      - RW
-     - seeds of way 0 and way 1
+     - [31:0] seeds of way 0 and way 1
    * - 0x01C, 0x020
      - ``WAY0_ROWS``, ``WAY1_ROWS``
      - RW
@@ -1357,11 +1522,11 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x184 + 0x10 * *c*
      - ``GW_MASK[c]``
      - RW
-     - mask
+     - [31:0] mask
    * - 0x188 + 0x10 * *c*
      - ``GW_CONST[c]``
      - RW
-     - constant B
+     - [31:0] constant B
    * - 0x200 + 4 * *m*
      - ``ACTION_MAP[m]``
      - RW
@@ -1376,11 +1541,11 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x244 + 0x40 * *s* + 0x10 * *i*
      - ``SALU_CONST0[s][i]``
      - RW
-     - C0
+     - [31:0] C0
    * - 0x248 + 0x40 * *s* + 0x10 * *i*
      - ``SALU_CONST1[s][i]``
      - RW
-     - C1
+     - [31:0] C1
    * - 0x24C + 0x40 * *s* + 0x10 * *i*
      - ``SALU_OPER[s][i]``
      - RW
@@ -1436,8 +1601,7 @@ Digest registers:
      - RO
      - records dropped at a full FIFO
 
-The three counters are 32 bits wide and wrap. Reset values are zero except
-``RATE`` (65,536) and ``BURST`` (16).
+The three counters are 32 bits wide and wrap.
 
 Ring timing
 -----------
@@ -1522,22 +1686,36 @@ Reset and initialization
 
 Reset clears all control state and sets every register to its reset value:
 ingress disabled, all stages disabled in both banks, bank 0 active, parser
-entries, stash entries and deparser entries invalid, credits zero. While
+entries, stash entries and deparser entries invalid, credits zero. Every
+register but ``ID``, ``RATE`` (65,536) and ``BURST`` (16) resets to zero. This
+includes ``CTRL``, ``IRQ_EN``, ``CMD``, ``CMD_ADDR``, the staging registers,
+``PARSER_CFG``, the parser staging, both banks of every banked stage
+register, ``DEPENDENCY`` (match), ``EMIT`` and the digest ``FIELD``
+registers. While
 ``i_rst_n`` is low no AXI4-Lite channel is ready, ``o_hdr_ready``,
 ``o_tm_valid``, ``o_axis_tvalid`` and ``o_irq`` are low, and credits are not
 counted.
 
 After reset the block sends one initialization slot per RAM row, 8,192 in all.
 Slot *r* writes zero into row *r* of every RAM that has that row: both exact
-ways, the action data, row *r* of every instruction chunk, the ternary action
-fields, both SALU arrays, the counters and the meters. Initialization
+ways, the action data, row *r* of every instruction chunk, ternary entry *r*
+(value, mask, valid bit and action fields), both SALU arrays, the counters and
+the meters. After initialization every exact, stash and ternary entry is
+therefore invalid with all its fields zero, so the first lookup misses, every
+instruction slot is zero (``NOP``), and every action-data row, register cell,
+counter pair and meter row is zero. A parser entry not committed since reset is
+invalid, and ``PLOAD`` copies zeros from it. Initialization
 and flip slots never set the unclaimed status. ``STATUS.init_done``
 is set once the last of them has entered the pipeline. Register accesses work
 from the first clock after reset. The initialization slots are still in the
 pipeline for about 140 clocks after ``init_done`` is set, so ``STATUS.idle``
-rises only then. Commands are held, like a command while
-busy, until initialization is done, and the header port stays not ready until
-then.
+rises only then. Writes to ``CMD``, ``CMD_ADDR`` and the staging registers
+are held until initialization is done (see `Indirect table access`_), while
+``CMD_STATUS.busy`` and ``STATUS[2]`` read 0. Other writes and every read are
+answered as usual, except that a ``CTRL`` write that changes ``deep`` and
+every ``DEPENDENCY`` write are refused until ``STATUS.idle`` is set, because
+the pipeline is not idle. The header port stays not ready until
+initialization is done.
 
 A reset in mid-traffic discards every slot in flight, including outstanding
 reads and flips. The TM's part is described under `Traffic manager port`_.
@@ -1601,6 +1779,16 @@ Requests that meet
        register or ``CTRL.first_table``
      - Each packet sees the whole old or the whole new value, decided by the
        clock in which it reads the register (see `Ring timing`_).
+   * - A read and a write of one global register with their handshakes in
+       the same clock
+     - The read returns the old value.
+   * - A ring read and a ring write of one register
+     - The read returns the old value when its AR handshake comes in the
+       clock of the write's later handshake or earlier, or while a flip holds
+       the write, and the new value otherwise.
+   * - A ring read of a banked register or ``STAGE_STATUS`` during a flip of
+       that stage
+     - The old or the new shadow bank; which one is free.
    * - A ring write to a banked register under traffic
      - It reaches the shadow bank and is seen only after a flip.
    * - A ring write to a banked register during a flip of that stage
