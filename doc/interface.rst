@@ -11,7 +11,10 @@ through one AXI4-Lite slave.
 
 The block has one clock, ``i_clk`` (360 MHz), and one synchronous reset,
 ``i_rst_n``, asserted low. Every port is sampled and driven on the rising
-edge of ``i_clk``. The package files ``pzl_pkg``, ``pzl_phv_pkg`` and
+edge of ``i_clk``. Timings count clocks: a handshake in clock *t* has both
+of its signals high in clock *t* and is sampled at the edge that ends it, and
+clock *t* + 1 is the next clock. Clock *R* is the first clock in which
+``i_rst_n`` is high after a reset. The package files ``pzl_pkg``, ``pzl_phv_pkg`` and
 ``pzl_cfg_pkg`` hold every width, field layout and register offset named
 here, and the testbench imports them.
 
@@ -115,12 +118,44 @@ Header input
 A slice is accepted on a clock edge where ``i_hdr_valid`` and
 ``o_hdr_ready`` are both high. ``o_hdr_ready`` comes from a register and never
 depends on ``i_hdr_valid`` in the same clock. The source may raise
-``i_hdr_valid`` at any time and need not hold it. ``o_hdr_ready`` is low while
-the block is in reset, before initialization is done, while the ingress is
-disabled (``CTRL.enable`` = 0), while the block holds no TM credit, in the
-clocks that the pipeline gives to a control slot or a parser re-entry, and
-while a change of parse depth or dependency takes effect (see `Refused
-operations`_).
+``i_hdr_valid`` at any time and need not hold it.
+
+``o_hdr_ready`` is high in every clock in which none of the causes below
+holds, and low in every clock in which at least one holds. A clock can have
+several causes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cause
+     - Clocks with ``o_hdr_ready`` low
+   * - reset and initialization
+     - every clock with ``i_rst_n`` low, and clocks *R* to *R* + 8,193, the
+       last being the first clock in which ``STATUS.init_done`` reads 1
+   * - ingress disabled
+     - a write of ``CTRL`` whose response is first valid in clock *B*
+       governs ``o_hdr_ready`` from clock *B* + 1. A header can therefore
+       still be accepted in clock *B* after a write that clears ``enable``,
+       and a write that sets it lets ``o_hdr_ready`` rise in clock *B* + 1
+       at the earliest
+   * - no credit
+     - every clock in which the block holds no credit, where the credits held
+       in clock *t* + 1 are those of clock *t* plus a credit returned in
+       clock *t*, less a header accepted in clock *t*. After a credit pulse in
+       clock *t* with none held, ``o_hdr_ready`` can be high in clock *t* + 1
+   * - parser re-entry
+     - clock *a* + 20 for a header accepted in clock *a* that re-enters the
+       parser (see `Parser`_)
+   * - control slot
+     - the clock in which a control, flip or initialization slot enters the
+       pipeline (see `Ordering of table writes`_)
+   * - read-and-clear
+     - the clock after a read-and-clear slot entered, or, when a re-entry
+       claims that clock, the first later clock that no re-entry claims
+   * - change of parse depth or dependency
+     - from the check clock of the write through the first clock in which
+       its response is valid (see `Refused operations`_)
 
 Accepting a header takes one credit. The ingress then writes the intrinsic
 metadata into the PHV: the timestamp, the meter time, the ingress port, the
@@ -137,7 +172,10 @@ the value received, truncated to 9 bits.
 The meter time is the running maximum of the accepted timestamps under a
 wrap-safe compare: a timestamp *t* replaces the held time *m* when
 ``(t - m) mod 2^48`` is below ``2^47``. The held time starts at the first
-accepted timestamp after reset. Meters use the meter time, so a header stamped
+accepted timestamp after reset. A packet carries in W62 and H94 the meter time
+after its own timestamp has been compared, so the first packet after reset
+carries its own timestamp, and a later packet carries its own timestamp or the
+held time, whichever the compare keeps. Meters use the meter time, so a header stamped
 slightly earlier than its predecessor never refills a bucket backwards or
 twice.
 
@@ -154,7 +192,9 @@ Credits work as follows. After reset the block holds no credits. The TM
 grants credits by pulsing ``i_tm_credit``, one credit per clock, both for its
 initial space and whenever it frees a header place. The block holds at most
 4,095 credits. A credit returned while 4,095 are held is dropped and sets
-``ERR_STATUS.credit_overflow``. Full rate needs at least 165 credits.
+``ERR_STATUS.credit_overflow``, unless a header is accepted in the same clock.
+In that case the credit is counted, the count stays at 4,095 and no error is
+raised. Full rate needs at least 165 credits.
 
 The TM appends the original packet from byte ``payload_off`` of the metadata,
 because bytes that the parser did not extract are not carried through the
@@ -347,6 +387,23 @@ A later transition overwrites a container written by an earlier one. The
 parse ends with error ``DEPTH`` (3), and the payload offset at the current
 offset, when the mode's number of transitions has run without ``done``: 8 in
 shallow mode and 16 in deep mode (``CTRL.deep``).
+
+The parse depth is a global mode rather than a property of each packet. The
+parser has eight engines, one transition each, and a packet passes them once.
+In shallow mode the parser takes one packet per clock and never applies
+backpressure, and a parse that would need more than 8 transitions ends with
+``DEPTH`` instead. In deep mode a packet whose parse is still running after
+its eighth transition, because no transition ended it with ``done`` or an
+error, re-enters the engines once for transitions 9 to 16. A packet that ends
+within 8 transitions does not re-enter, and neither does a header that breaks
+the interface rules or a control slot. For a header accepted in clock *a* that
+re-enters, the re-entry takes the parser input of clock *a* + 20, so
+``o_hdr_ready`` is low in clock *a* + 20 and no control slot enters in that
+clock. This one clock per re-entering packet is the only backpressure of a
+deep parse. Packets of 8 transitions or less therefore run at one per clock
+in deep mode too, as long as no deeper packet is among them. Every packet
+spends 38 clocks in the parser in deep mode, whether it re-enters or not, so
+packets stay in arrival order and the latency stays fixed.
 
 On every packet the parser writes its error code into H90 and the payload
 offset into H89 and sets both valid bits. Note that a slice that ends exactly
@@ -812,6 +869,9 @@ Digests
 
 A packet whose digest type container (B60) holds a value *t* from 1 to 8
 produces a digest record from field list *t* - 1. Other values produce none.
+The drop bit plays no part, so a dropped packet produces its record too. B60,
+the head and the fields are read from the PHV as it leaves stage 11, which is
+the PHV that also gives the packet's metadata word.
 The record is a 16-byte head followed by the field bytes:
 
 .. list-table::
@@ -839,8 +899,13 @@ A record of *L* bytes leaves as ``ceil(L/16)`` beats. Record byte *n* is byte
 AXI4-Stream rules: once ``tvalid`` is high, it and the beat stay unchanged
 until ``tready`` is high.
 
-Records pass a token bucket and a FIFO of 16 records. The bucket holds up to
-``BURST * 65536`` units and is zero after reset. At every clock edge, if a
+Records pass a token bucket and a FIFO of 16 records. The record of a packet
+that leaves on the TM port in clock *T* arrives at the bucket in clock
+*T* - 3, and the edge that ends clock *T* - 3 is the edge at which the rules
+below take or drop it and at which ``SENT``, ``DROP_TOKEN`` or ``DROP_FULL``
+counts it. At most one record arrives per clock, in packet order. The bucket
+holds up to ``BURST * 65536`` units. It is zero in clock *R*, and ``RATE``
+units are first added at the edge that ends clock *R*. At every clock edge, if a
 record arrives, the bucket holds at least 65,536 units and the FIFO holds
 fewer than 16 records, the record enters the FIFO, 65,536 units are taken
 and ``RATE`` units are added; otherwise ``RATE`` units are added. The bucket
@@ -849,8 +914,8 @@ and counted in ``DROP_TOKEN``. A record that finds tokens but a full FIFO is
 dropped and counted in ``DROP_FULL``. A record leaving the FIFO at the same
 edge frees its place only after that edge, and a record holds its place
 until its last beat is taken. Every drop sets
-``ERR_STATUS.digest_drop``. Packets are never delayed by digests, and the
-records that leave are, in order, exactly those accepted.
+``ERR_STATUS.digest_drop``, which reads 1 from clock *T* - 1. Packets are
+never delayed by digests, and the records that leave are, in order, exactly those accepted.
 
 Control plane
 =============
@@ -868,17 +933,50 @@ read-only registers, answer SLVERR and change nothing. These answers, and a
 not listed read as zero and ignore writes. Reads and writes are
 independent, and a read is answered while a write is held.
 
+A write of a global register takes effect in its apply clock, which is the
+clock of the later of its two handshakes, or for a write held behind a busy
+command or initialization the clock in which it is released. Its response is valid from the
+next clock, and the register holds the new value from that clock on. A read of
+a global register returns the value of the clock of its address handshake,
+and its response is valid from the next clock. Accesses of the configuration
+ring take longer (see `Configuration ring`_).
+
 Error handling
 --------------
 
 Every error sets its bit in ``ERR_STATUS`` and, except the digest drops that
 the digest unit counts, adds one to its own counter. The table below gives each
-error's cause and answer. A bit stays set until software writes a one to it,
-and an error raised in the clock of that write stays set. ``o_irq`` is high
-while any bit set in ``ERR_STATUS`` is also set in ``IRQ_EN``. The global
+error's cause and answer. A bit stays set until software writes a one to it.
+``o_irq`` is high in every clock in which a bit of ``ERR_STATUS`` and the same
+bit of ``IRQ_EN`` both read 1, and low in every other clock. The global
 block's counters are 16 bits wide, saturate at 65,535 and are cleared only by reset and by
-``ERR_CLEAR``. Clearing a status bit leaves its counter alone. A counter
-cleared in the clock of one of its errors holds that error (it reads 1).
+``ERR_CLEAR``. Clearing a status bit leaves its counter alone.
+
+An error is raised in one clock, and its status bit and its counter show it
+from the next clock on. A write of ``ERR_STATUS`` or ``ERR_CLEAR`` acts in its
+apply clock, so the cleared bits and counters read 0 from the first clock of its
+response. An error raised in the apply clock is kept: its bit stays set, and
+its counter reads the number of its errors raised in that clock (1, or 2 for
+a read and a write answered ``bad_access`` together).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Error
+     - First clock in which its bit reads 1
+   * - ``refused``, ``bad_cmd``, ``bad_access``
+     - the first clock in which the SLVERR response (``o_axil_bvalid`` or
+       ``o_axil_rvalid``) is valid
+   * - ``unclaimed``
+     - *S* + *L* - 6 for a control slot that entered in clock *S*, with *L*
+       the program's latency (see `Indirect table access`_)
+   * - ``credit_overflow``
+     - *t* + 2 for a credit dropped in clock *t*
+   * - ``bad_hdr``
+     - *a* + 3 for a header accepted in clock *a*
+   * - ``digest_drop``
+     - *T* - 1 for the record of a packet that leaves in clock *T*
 
 .. list-table::
    :header-rows: 1
@@ -927,7 +1025,8 @@ cleared in the clock of one of its errors holds that error (it reads 1).
      - SLVERR, nothing changes
      - ``BAD_ACCESS``
 
-A read and a write answered SLVERR in the same clock count two. A write with
+A read and a write whose SLVERR responses first become valid in the same
+clock count two. A write with
 ``wstrb`` other than ``4'hF`` is a bad access whatever its address and data. It
 is answered at once, even to ``CMD`` while a command is busy, and is never
 refused or counted as a bad command.
@@ -1028,8 +1127,18 @@ Global registers (``0x00000``):
      - RW
      - entry data, word *i* is data bits ``32i+31:32i``
 
-``STATUS.idle`` is set when no slot of any kind is in the pipeline and
+``STATUS.idle`` reads 1 in a clock in which no slot of any kind is in the
+pipeline, no command or initialization slot is waiting to enter, and
 ``o_hdr_ready`` is low, so that no header can be accepted in the same clock.
+A header accepted in clock *a* is in the pipeline from clock *a* + 1 through
+the clock of its ``o_tm_valid``. A control, flip or initialization slot that
+entered in clock *S* is in the pipeline from clock *S* + 1 through clock
+*S* + *L*, with *L* the program's latency. A command waits to enter from the
+first clock of its ``CMD`` write's response through the clock in which its
+slot enters, and initialization slots wait from clock *R* through clock
+*R* + 8,192. Digest
+records in the bucket, the FIFO or on the stream, ring accesses and AXI4-Lite
+transactions do not count.
 Software disables the ingress and waits for ``idle`` before changing the parse
 depth or a dependency setting, because with the ingress enabled
 ``o_hdr_ready`` is high in most clocks and the change is refused.
@@ -1047,6 +1156,19 @@ staging registers. ``CMD_STATUS.busy`` is set from the write of ``CMD`` until
 the slot has entered the pipeline and, for a read or a flip, until it has
 returned.
 
+The slot of a command enters the pipeline in clock *B* + 1, where *B* is the
+first clock in which the response of its ``CMD`` write is valid. When a parser
+re-entry claims clock *B* + 1, the slot enters in the first later clock that
+no re-entry claims. It enters whether or not the ingress is enabled and
+whether or not credits are held, and ``o_hdr_ready`` is low in the clock *S*
+in which it enters. ``CMD_STATUS.busy`` reads 1 from clock *B*. After a write
+it reads 0 from clock *S* + 1. A read or a flip returns to the control plane
+in clock *S* + *L* - 7, with *L* the latency of a header accepted in clock
+*S* (see `Latency`_), and ``busy`` and ``STATUS.flip_pending`` read 0, and the
+staging registers hold the read data, from clock *S* + *L* - 6. A held write
+of ``CMD``, ``CMD_ADDR`` or a staging register is applied in the first clock
+in which ``busy`` reads 0, and its response is valid from the next clock.
+
 While ``busy`` is set, a write to ``CMD``, ``CMD_ADDR`` or a staging register
 is held: the slave takes it, but applies it and answers only when ``busy``
 clears. Software therefore never loses an entry by issuing commands back to
@@ -1055,10 +1177,13 @@ refilling. A command whose op, stage or table is not listed answers SLVERR and
 sets ``ERR_STATUS.bad_cmd``. A control slot that no unit executes (an
 address beyond the table's size) sets ``ERR_STATUS.unclaimed`` and
 ``CMD_STATUS.unclaimed``, and a read of it returns zero data.
-``CMD_STATUS.unclaimed`` stays set until the next write of ``CMD``. A posted
-write is found unclaimed only when its slot reaches the deparser, so its bit
-can be set after the next command was issued, and a set in the clock of a
-``CMD`` write wins.
+Every write, read or read-and-clear slot is found unclaimed, or not, when it
+returns in clock *S* + *L* - 7, posted writes included, and ``CMD_STATUS.unclaimed``, ``ERR_STATUS.unclaimed``
+and ``UNCLAIMED`` show it from clock *S* + *L* - 6. A posted write can
+therefore set the bit after the next command was issued. A write of ``CMD``
+that issues a command clears ``CMD_STATUS.unclaimed`` from the first clock of
+its response, unless a returning slot sets it in that same clock, in which case
+it reads 1.
 
 Tables and their staging layout (table id in ``CMD[7:4]``):
 
@@ -1144,8 +1269,9 @@ Ordering of table writes
 
 Control slots travel in the packet stream. Each part of an entry is written at
 the pipeline point where packets read that part, so a table write takes effect
-exactly at its place in the stream: packets accepted before the command's slot
-entered the pipeline see the old entry, and packets behind it see the new one.
+exactly at its place in the stream: headers accepted in clocks before the
+clock *S* in which the slot entered see the old entry, and headers accepted
+after clock *S* see the new one.
 A read returns the entry as the packets around it see it. No lookup ever sees
 a half-written entry.
 
@@ -1183,8 +1309,8 @@ SLVERR, ``ERR_STATUS.refused`` is set and ``REFUSED`` counts it.
 
 A write that passes the check goes ahead and its answer is OKAY. A
 ``DEPENDENCY`` write then travels the configuration ring, so it reaches the
-stages some clocks later and its response comes about 20 clocks after the
-check clock (more while ring reads are waiting, which go first). To keep
+stages some clocks later and its response comes 17 clocks after the check
+clock, or later when a read holds the ring (see `Configuration ring`_). To keep
 every header under one setting, ``o_hdr_ready`` is low in every clock from
 the check clock up to and including the first clock in which
 ``o_axil_bvalid`` is high for that write. This holds for a ``CTRL`` write that
@@ -1197,8 +1323,16 @@ in the parser.
 Configuration ring
 ------------------
 
-Registers outside the global block are reached over the configuration ring.
-Their accesses complete in about 20 clocks. Unit bases:
+Registers outside the global block are reached over the configuration ring,
+which carries one access at a time. An access asks for the ring in the clock
+in which it arrives, which is the clock of its address handshake for a read
+and the check clock for a write. It is granted in that clock if the ring is
+free, and otherwise in the clock in which the response of the access on the
+ring becomes valid. A read and a write that ask in the same clock are granted
+read first. The response of an access granted in clock *g* is valid from
+clock *g* + 17. A ring access is therefore answered within 34 clocks of its
+arrival, except a write held behind a flip (see `Flips`_), which asks for the
+ring only when it is released. Unit bases:
 
 .. list-table::
    :header-rows: 1
@@ -1401,24 +1535,41 @@ Reset and initialization
 Reset clears all control state and sets every register to its reset value:
 ingress disabled, all stages disabled in both banks, bank 0 active, parser
 entries, stash entries and deparser entries invalid, credits zero. While
-``i_rst_n`` is low no AXI4-Lite channel is ready, ``o_hdr_ready``,
-``o_tm_valid``, ``o_axis_tvalid`` and ``o_irq`` are low, and credits are not
-counted.
+``i_rst_n`` is low, ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``,
+``o_axil_bvalid``, ``o_axil_rvalid``, ``o_hdr_ready``, ``o_tm_valid``,
+``o_axis_tvalid`` and ``o_irq`` are low, and credits are not counted.
+
+In clock *R* the three AXI4-Lite ready signals are high, and a write or read
+whose handshake falls in clock *R* is served like any other. A credit pulse in
+clock *R* is counted. ``o_hdr_ready``, ``o_tm_valid``, ``o_axis_tvalid``,
+``o_axil_bvalid``, ``o_axil_rvalid`` and ``o_irq`` are low in clock *R*.
 
 After reset the block sends one initialization slot per RAM row, 8,192 in all.
 Slot *r* writes zero into row *r* of every RAM that has that row: both exact
 ways, the action data, row *r* of every instruction chunk, the ternary action
 fields, both SALU arrays, the counters and the meters. Initialization
-and flip slots never set the unclaimed status. ``STATUS.init_done``
-is set once the last of them has entered the pipeline. Register accesses work
-from the first clock after reset. The initialization slots are still in the
-pipeline for about 140 clocks after ``init_done`` is set, so ``STATUS.idle``
-rises only then. Commands are held, like a command while
+and flip slots never set the unclaimed status. Slot *r* enters the pipeline in
+clock *R* + 1 + *r*, and ``STATUS.init_done`` reads 1 from clock *R* + 8,193.
+Register accesses work from clock *R*. With the reset settings (shallow
+parse, every stage match-dependent, latency 136) the last initialization slot
+is in the pipeline through clock *R* + 8,328, so ``STATUS.idle`` reads 1 from
+clock *R* + 8,329 at the earliest. Commands are held, like a command while
 busy, until initialization is done, and the header port stays not ready until
 then.
 
 A reset in mid-traffic discards every slot in flight, including outstanding
 reads and flips. The TM's part is described under `Traffic manager port`_.
+Every other transfer in progress is dropped without a trace:
+
+* An AXI4-Lite write or read whose address or data handshake came before the
+  reset, and whose response had not been taken, is never answered, including
+  a ``CMD`` write held behind a busy command and an access on the ring. A
+  response valid when the reset came is not offered again.
+* A digest record that was partly sent is cut. The sink has seen its first
+  beats without ``o_axis_tlast``, and the first beat after the reset starts a
+  new record. Records still in the FIFO are lost, and ``SENT``,
+  ``DROP_TOKEN`` and ``DROP_FULL`` restart from zero.
+* A reset during initialization restarts it at slot 0.
 
 Latency
 =======
@@ -1491,7 +1642,9 @@ Requests that meet
      - The header waits (``o_hdr_ready`` low) from the write's check clock
        through the first clock of its write response.
    * - A credit returned in the clock a header is accepted
-     - Both counted; the credit count changes by zero.
+     - Both counted, and the credit count does not change. This holds at
+       4,095 credits too, where the credit is not dropped and no error is
+       raised.
    * - A digest record and a full FIFO or an empty bucket
      - The record is dropped whole and counted; the packet is not delayed.
    * - A write to ``ERR_STATUS`` in the clock an error is raised
