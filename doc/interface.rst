@@ -397,9 +397,9 @@ its eighth transition, because no transition ended it with ``done`` or an
 error, re-enters the engines once for transitions 9 to 16. A packet that ends
 within 8 transitions does not re-enter, and neither does a header that breaks
 the interface rules or a control slot. For a header accepted in clock *a* that
-re-enters, the re-entry takes the parser input of clock *a* + 20, so
-``o_hdr_ready`` is low in clock *a* + 20 and no control slot enters in that
-clock. This one clock per re-entering packet is the only backpressure of a
+re-enters, the re-entry takes the parser input that a header accepted in
+clock *a* + 20 would use, so ``o_hdr_ready`` is low in clock *a* + 20 and no
+control slot enters in that clock. This one clock per re-entering packet is the only backpressure of a
 deep parse. Packets of 8 transitions or less therefore run at one per clock
 in deep mode too, as long as no deeper packet is among them. Every packet
 spends 38 clocks in the parser in deep mode, whether it re-enters or not, so
@@ -1332,7 +1332,11 @@ ring becomes valid. A read and a write that ask in the same clock are granted
 read first. The response of an access granted in clock *g* is valid from
 clock *g* + 17. A ring access is therefore answered within 34 clocks of its
 arrival, except a write held behind a flip (see `Flips`_), which asks for the
-ring only when it is released. Unit bases:
+ring only when it is released. An access to an address inside a unit that no
+register answers goes round the ring and is answered SLVERR at *g* + 17. An
+access outside every unit (stage numbers 12 to 15 included) and a refused
+write do not use the ring and are answered in the clock after they arrive.
+Unit bases:
 
 .. list-table::
    :header-rows: 1
