@@ -1414,7 +1414,7 @@ package pzl_model_pkg;
         word = digest_field[kind-1][i];
         if (word[31]) cont_push_bytes(ctx.phv, word[7:0], fields);
       end
-      port = {7'h0, cont_get(ctx.phv, C_IN_PORT) & 32'h1FF};
+      port = 16'(cont_get(ctx.phv, C_IN_PORT));
       stamp = {cont_get(ctx.phv, C_TS_HI), cont_get(ctx.phv, C_TS_LO)};
       dig.valid = 1;
       dig.bytes.push_back(kind);

@@ -7,7 +7,7 @@ module tb_model;
   import pzl_programs_pkg::*;
   import pzl_hex_reader_pkg::*;
 
-  localparam int unsigned EXPECTED_CHECKS = 313;
+  localparam int unsigned EXPECTED_CHECKS = 315;
 
   int unsigned checks;
   int unsigned failures;
@@ -278,6 +278,32 @@ module tb_model;
     model.packet(h, out, dig);
     check_value(cont_get(model.last_phv, B_BASE + 10), 8'hF0, "stage off after second flip");
     check_value(model.reg_read(stage_addr(3, SREG_NEXT_TABLE)), 8'hF9, "shadow after second flip");
+  endtask
+
+  task automatic test_digest_head();
+    pzl_model model;
+    parser_entry_t entry;
+    hdr_in_t h;
+    tm_out_t out;
+    digest_rec_t dig;
+    tm_meta_t meta;
+    byte unsigned want[$];
+    model = new();
+
+    // h93 and the digest type taken from the packet
+    entry = parser_entry(8'h00, 0, 0, 8'h00, 3, 0, 1);
+    add_extract(entry, C_IN_PORT, 0);
+    add_extract(entry, C_DIGEST_TYPE, 2);
+    write_parser_entry(model, 0, entry);
+    model.reg_write(DIGEST_BASE + GREG_FIELD + 32'h80, 32'h8000_0000 | C_IN_PORT);
+
+    h = make_header('{8'hB6, 8'h5E, 8'h03}, 3, 9'h0A1, 48'h0102_0304_0506);
+    model.packet(h, out, dig);
+    meta = out.meta;
+    want = '{3, 2, 8'hB6, 8'h5E, 8'h01, 8'h02, 8'h03, 8'h04, 8'h05, 8'h06, 0, 0, 0, 0, 0, 0};
+    want = {want, 8'hB6, 8'h5E};
+    check(dig.valid && dig.bytes == want, "record head carries all 16 bits of h93");
+    check_value(meta.in_port, 9'h05E, "metadata port from h93 bits 8:0");
   endtask
 
   task automatic test_control();
@@ -1543,6 +1569,7 @@ module tb_model;
     test_crc();
     test_parse();
     test_actions();
+    test_digest_head();
     test_control();
     test_meter_time();
     test_l2l3();

@@ -343,8 +343,5 @@ Weaknesses and limits:
 - During initialization `CMD_STATUS.busy` reads 0 while writes to `CMD`,
   `CMD_ADDR` and the staging registers are held, and a held write stalls
   every later write until `init_done` is set.
-- The digest record head carries all 16 bits of H93, as the specification
-  states, but the reference model sends its bits 8:0 only, so the two
-  differ when a program writes the high bits of H93. The reference model and
-  the test programs take the action slot layout from the RTL package rather
-  than from the specification.
+- The reference model and the test programs take the action slot layout
+  from the RTL package rather than from the specification.
