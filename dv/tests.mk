@@ -82,6 +82,7 @@ TEST.top_write_order := $(TOP_FILES) tb 61 -initreg random:61 +TEST=write_order 
 TEST.top_control_status := $(TOP_FILES) tb 62 -initreg random:62 +TEST=control_status +seed=62
 TEST.top_ring_free_order := $(TOP_FILES) tb 63 -initreg random:63 +TEST=ring_free_order +seed=63
 TEST.top_digest_drops := $(TOP_FILES) tb 64 -initreg random:64 +TEST=digest_drops +seed=64
+TEST.top_digest_head := $(TOP_FILES) tb 68 -initreg random:68 +TEST=digest_head +seed=68
 TEST.top_reentry := $(TOP_FILES) tb 65 -initreg random:65 +TEST=reentry +seed=65
 TEST.top_reentry_clear := $(TOP_FILES) tb 66 -initreg random:66 +TEST=reentry_clear +seed=66
 TEST.top_clear_lost := $(TOP_FILES) tb 67 -initreg random:67 +TEST=clear_lost +seed=67

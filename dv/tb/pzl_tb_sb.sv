@@ -30,6 +30,8 @@ module pzl_tb_sb
   longint      dig_seen = 0;
   longint      dig_skipped = 0;
   longint      dig_mismatches = 0;
+  // matched records whose head has bits 15:9 of h93 set
+  longint      dig_head_high = 0;
   int unsigned resets = 0;
 
   // latency per program
@@ -83,6 +85,7 @@ module pzl_tb_sb
         dig_expected = 0;
         dig_seen = 0;
         dig_skipped = 0;
+        dig_head_high = 0;
       end
       exp_q.delete();
       exp_dig_q.delete();
@@ -219,6 +222,7 @@ module pzl_tb_sb
         if (e.bytes == seen.bytes) found = 1'b1;
         else dig_skipped++;
       end
+      if (found && seen.bytes.size() > 2 && seen.bytes[2][7:1] != 0) dig_head_high++;
       if (!found) begin
         dig_mismatches++;
         report($sformatf(

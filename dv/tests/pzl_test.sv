@@ -665,6 +665,7 @@ module pzl_test
   `include "pzl_test_control_status.svh"
   `include "pzl_test_free_order.svh"
   `include "pzl_test_digest_drops.svh"
+  `include "pzl_test_digest_head.svh"
   `include "pzl_test_reentry.svh"
   `include "pzl_test_clear_lost.svh"
   `include "pzl_test_table_meet.svh"
@@ -705,6 +706,7 @@ module pzl_test
         if (!found) dispatch_control_status(test_name, found);
         if (!found) dispatch_free_order(test_name, found);
         if (!found) dispatch_digest_drops(test_name, found);
+        if (!found) dispatch_digest_head(test_name, found);
         if (!found) dispatch_reentry(test_name, found);
         if (!found) dispatch_clear_lost(test_name, found);
         if (!found) begin
