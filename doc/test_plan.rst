@@ -204,6 +204,16 @@ model's count. Programs are loaded through AXI4-Lite only.
        passed, then 16 held in the FIFO, every other record dropped),
        ``ERR_STATUS.digest_drop`` set by each kind of drop, no record leaving
        while ``tready`` is low, and the 16 held records leaving afterwards
+   * - ``top_digest_head``
+     - 2,000 packets with gaps, whose H93 gets its upper bits from a parser
+       extraction of the UDP source port, from an OR in stage 5 of source MAC
+       bits masked in stage 0, from both or from neither (at least 100 digest
+       packets in each group), and whose digest type is the TTL's low two
+       bits. Two field lists also carry H93 and the third is the head alone.
+       The largest rate keeps every record, so each must match the
+       model's record with none skipped, the matched records with H93 bits
+       15:9 set must number exactly the packets built to set them, and the
+       bytes of a last beat above ``tkeep`` must be zero
    * - ``top_reentry``
      - deep mode with headers offered on every clock, 5,000 with up to 13
        VLAN tags and 300 untagged behind them, and writes, reads,
@@ -353,10 +363,10 @@ with the checkers bound (``*_sva``). It runs before a release and after any
 change to the RTL of a stage or the parser.
 
 ``top_write_order``, ``top_control_status``, ``top_ring_free_order``,
-``top_digest_drops``, ``top_reentry``, ``top_reentry_clear`` and
-``top_clear_lost`` are in the full list only. Each takes 66 to 140 s of
-processor time, of which the initialization alone is about 55 s, so they are
-kept out of the CI list.
+``top_digest_drops``, ``top_digest_head``, ``top_reentry``,
+``top_reentry_clear`` and ``top_clear_lost`` are in the full list only. Each
+takes 60 to 140 s of processor time, of which the initialization alone is
+about 55 s, so they are kept out of the CI list.
 
 A CI-length variant is the same test and seed with less traffic and every
 check of the full test. The tests below leave the CI list only as the variant,
