@@ -11,9 +11,14 @@ through one AXI4-Lite slave.
 
 The block has one clock, ``i_clk`` (360 MHz), and one synchronous reset,
 ``i_rst_n``, asserted low. Every port is sampled and driven on the rising
-edge of ``i_clk``. The package files ``pzl_pkg``, ``pzl_phv_pkg`` and
-``pzl_cfg_pkg`` hold every width, field layout and register offset named
-here, and the testbench imports them.
+edge of ``i_clk``. Timings count clocks: a handshake in clock *t* has both
+of its signals high in clock *t* and is sampled at the edge that ends it, and
+clock *t* + 1 is the next clock. Clock *R* is the first clock in which
+``i_rst_n`` is high after a reset. Every width, field layout, encoding and
+register offset seen at the ports and in the registers is given in this
+document. The packages ``pzl_pkg``, ``pzl_phv_pkg`` and ``pzl_cfg_pkg`` and
+the C register header implement them, and where one of them differs from this
+document, this document is right.
 
 This document states what is seen at the ports.
 
@@ -67,7 +72,8 @@ Ports
    * - ``o_tm_valid``
      - out
      - 1
-     - one packet to the TM
+     - one packet to the TM; while it is low, ``o_tm_hdr``, ``o_tm_hdr_len``
+       and ``o_tm_meta`` carry no defined value
    * - ``o_tm_hdr``
      - out
      - 2048
@@ -115,12 +121,44 @@ Header input
 A slice is accepted on a clock edge where ``i_hdr_valid`` and
 ``o_hdr_ready`` are both high. ``o_hdr_ready`` comes from a register and never
 depends on ``i_hdr_valid`` in the same clock. The source may raise
-``i_hdr_valid`` at any time and need not hold it. ``o_hdr_ready`` is low while
-the block is in reset, before initialization is done, while the ingress is
-disabled (``CTRL.enable`` = 0), while the block holds no TM credit, in the
-clocks that the pipeline gives to a control slot or a parser re-entry, and
-while a change of parse depth or dependency takes effect (see `Refused
-operations`_).
+``i_hdr_valid`` at any time and need not hold it.
+
+``o_hdr_ready`` is high in every clock in which none of the causes below
+holds, and low in every clock in which at least one holds. A clock can have
+several causes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cause
+     - Clocks with ``o_hdr_ready`` low
+   * - reset and initialization
+     - every clock with ``i_rst_n`` low, and clocks *R* to *R* + 8,193, the
+       last being the first clock in which ``STATUS.init_done`` reads 1
+   * - ingress disabled
+     - a write of ``CTRL`` whose response is first valid in clock *B*
+       governs ``o_hdr_ready`` from clock *B* + 1. A header can therefore
+       still be accepted in clock *B* after a write that clears ``enable``,
+       and a write that sets it lets ``o_hdr_ready`` rise in clock *B* + 1
+       at the earliest
+   * - no credit
+     - every clock in which the block holds no credit, where the credits held
+       in clock *t* + 1 are those of clock *t* plus a credit returned in
+       clock *t*, less a header accepted in clock *t*. After a credit pulse in
+       clock *t* with none held, ``o_hdr_ready`` can be high in clock *t* + 1
+   * - parser re-entry
+     - clock *a* + 20 for a header accepted in clock *a* that re-enters the
+       parser (see `Parser`_)
+   * - control slot
+     - the clock in which a control, flip or initialization slot enters the
+       pipeline (see `Ordering of table writes`_)
+   * - read-and-clear
+     - the clock after a read-and-clear slot entered, or, when a re-entry
+       claims that clock, the first later clock that no re-entry claims
+   * - change of parse depth or dependency
+     - from the check clock of the write through the first clock in which
+       its response is valid (see `Refused operations`_)
 
 Accepting a header takes one credit. The ingress then writes the intrinsic
 metadata into the PHV: the timestamp, the meter time, the ingress port, the
@@ -132,12 +170,18 @@ or byte count above the packet length) is still accepted and still leaves the
 block exactly once. It is not parsed. Its parser error is ``BAD_HDR`` (4), its
 payload offset is 0, and only the ingress and parser containers are valid when
 it enters stage 0. Its timestamp still updates the meter time. ``ERR_STATUS.bad_hdr`` is set. The byte count container holds
-the value received, truncated to 9 bits.
+the value received, truncated to 9 bits. Apart from the parse it is an
+ordinary packet. It never re-enters the parser, its latency is that of every
+other packet of the program (see `Latency`_), and it runs the stages, the
+deparser and the digest unit like any other packet.
 
 The meter time is the running maximum of the accepted timestamps under a
 wrap-safe compare: a timestamp *t* replaces the held time *m* when
 ``(t - m) mod 2^48`` is below ``2^47``. The held time starts at the first
-accepted timestamp after reset. Meters use the meter time, so a header stamped
+accepted timestamp after reset. A packet carries in W62 and H94 the meter time
+after its own timestamp has been compared, so the first packet after reset
+carries its own timestamp, and a later packet carries its own timestamp or the
+held time, whichever the compare keeps. Meters use the meter time, so a header stamped
 slightly earlier than its predecessor never refills a bucket backwards or
 twice.
 
@@ -154,7 +198,9 @@ Credits work as follows. After reset the block holds no credits. The TM
 grants credits by pulsing ``i_tm_credit``, one credit per clock, both for its
 initial space and whenever it frees a header place. The block holds at most
 4,095 credits. A credit returned while 4,095 are held is dropped and sets
-``ERR_STATUS.credit_overflow``. Full rate needs at least 165 credits.
+``ERR_STATUS.credit_overflow``, unless a header is accepted in the same clock.
+In that case the credit is counted, the count stays at 4,095 and no error is
+raised. Full rate needs at least 165 credits.
 
 The TM appends the original packet from byte ``payload_off`` of the metadata,
 because bytes that the parser did not extract are not carried through the
@@ -311,6 +357,18 @@ Fixed containers:
 
 The ingress and parser containers are valid on every packet.
 
+A valid bit decides only these things: the result of a gateway ``VALID``
+comparison (the bit of container A), whether an emit entry emits (the bit of
+its ``cond`` container), and the bit that a parser extraction, an action slot,
+a SALU output or the meter color leaves in the container it writes. Everywhere
+else the data of a container is used as it stands, whether its valid bit is
+set or not, as the metadata fields are. This holds for key bytes, the
+operands of the other gateway comparisons, the SALU operand P, the action slot
+operands A and B and the slot's own container, the packet length, meter time
+and pre-color that counters and meters read, the bytes that an emit entry
+emits, the digest type, the digest fields and the record head. ``INVALID``
+clears only the bit, so later stages still read the data.
+
 Parser
 ======
 
@@ -348,11 +406,35 @@ parse ends with error ``DEPTH`` (3), and the payload offset at the current
 offset, when the mode's number of transitions has run without ``done``: 8 in
 shallow mode and 16 in deep mode (``CTRL.deep``).
 
+The parse depth is a global mode rather than a property of each packet. The
+parser has eight engines, one transition each, and a packet passes them once.
+In shallow mode the parser takes one packet per clock and never applies
+backpressure, and a parse that would need more than 8 transitions ends with
+``DEPTH`` instead. In deep mode a packet whose parse is still running after
+its eighth transition, because no transition ended it with ``done`` or an
+error, re-enters the engines once for transitions 9 to 16. A packet that ends
+within 8 transitions does not re-enter, and neither does a header that breaks
+the interface rules or a control slot. For a header accepted in clock *a* that
+re-enters, the re-entry takes the parser input that a header accepted in
+clock *a* + 20 would use, so ``o_hdr_ready`` is low in clock *a* + 20 and no
+control slot enters in that clock. This one clock per re-entering packet is the only backpressure of a
+deep parse. Packets of 8 transitions or less therefore run at one per clock
+in deep mode too, as long as no deeper packet is among them. Every packet
+spends 38 clocks in the parser in deep mode, whether it re-enters or not, so
+packets stay in arrival order and the latency stays fixed.
+
 On every packet the parser writes its error code into H90 and the payload
 offset into H89 and sets both valid bits. Note that a slice that ends exactly
 at a header boundary is parsed on with zero lookahead bytes, so it can end with
 ``TCAM_MISS`` or cleanly rather than with ``SHORT``. A packet with error code 0 had a
 clean parse. Errors never stop the packet.
+
+An extraction may name any container, the ingress containers (W62, W63 and
+H91 to H95) included, and then replaces the ingress value for the rest of the
+pipeline. H89 and H90 are written after the last transition's extractions, so
+an extraction into either is always overwritten. An extraction whose select is
+224 or more writes nothing and is left out of the ``SHORT`` check, whatever its
+offset.
 
 The parse depth changes only while the pipeline is idle (see `Refused
 operations`_). Parser entries are written through the configuration ring,
@@ -366,10 +448,16 @@ Match-action stages
 ===================
 
 Stage *k* (0 to 11) holds one logical table. A 4-bit next-table value rides
-with each packet. It starts at ``CTRL.first_table``. Stage *k* runs its table
-for a packet only when the stage is enabled in the packet's configuration bank,
-the packet's next-table value equals *k* and the gateway lets it run. The
-value 15 ends table execution, and so does any value below *k*. A stage that
+with each packet. It starts at ``CTRL.first_table`` (see `Ring timing`_ for
+the first header that sees a new value).
+
+Stage *k* runs its table for a packet only when the stage is enabled in the
+packet's configuration bank, the packet's next-table value equals *k* and the
+gateway lets it run. The value 15 ends table execution, and so does any value
+below *k*. A stage that is disabled in the packet's bank does not evaluate its
+gateway either, so a packet that reaches a disabled stage *k* with next-table
+value *k* leaves it with *k*, and no later stage runs for it. Software that
+takes a stage out of use points the tables ahead of it past it. A stage that
 does not run changes neither the PHV, nor the next-table value (except a
 gateway skip, below), nor any register cell, counter or meter, and the packet
 spends the same clocks in it.
@@ -390,8 +478,16 @@ Every banked stage register exists twice. Packets use the active bank, and
 the configuration ring reads and writes the shadow bank. When a flip marker
 whose stage mask has bit *k* set enters stage *k*, the stage swaps its banks,
 and every packet behind the marker uses the new active bank in that stage.
-Bit *k* of a packet's ``bank`` metadata field is the bank it used in stage
-*k*. Both banks are zero after reset, and bank 0 is active.
+Both banks are zero after reset, and bank 0 is active.
+
+Bit *k* of a packet's ``bank`` metadata field is the bank that was active in
+stage *k* when the packet entered it. Every stage sets its bit for every
+packet, whether or not its table runs, because the stage reads its enable,
+gateway and next-table settings from that bank to decide. A disabled stage, a
+gateway skip, a next-table value that does not name the stage and a keyless
+table therefore all give the active bank. A packet ahead of a flip marker in
+stream order carries the old bank in bit *k*, and a packet behind it the new
+one.
 
 Match kinds
 -----------
@@ -513,8 +609,44 @@ Actions
 The stage reads the 256-bit action-data word at the action-data address and
 instruction *action id* of its 32 instructions. An instruction has one slot
 per container, 224 in all, in container index order. A slot
-(``vliw_slot_t``, 40 bits, ``op`` in bits 3:0) writes ``dst = op(A, B)`` into
-its own container, with *w* the container's width:
+(``vliw_slot_t``, 40 bits) holds, from bit 0 upwards:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``op``
+     - operation, below
+   * - 4
+     - ``pred_en``
+     - predicate enable
+   * - 5
+     - ``pred_inv``
+     - predicate inversion
+   * - 7:6
+     - ``pred_idx``
+     - predicate bit
+   * - 9:8
+     - ``b_src``
+     - source of B: 0 action data, 1 immediate, 2 own container, 3 zero
+   * - 16:10
+     - ``a_sel``
+     - container A, as an index within the width group
+   * - 21:17
+     - ``b_field``
+     - action-data field
+   * - 37:22
+     - ``imm``
+     - immediate
+   * - 39:38
+     - reserved
+     - ignored, kept as written
+
+The slot writes ``dst = op(A, B)`` into its own container, with *w* the
+container's width:
 
 * A is container ``a_sel`` of the same width group (B, H or W), zero when
   ``a_sel`` is past the group's end.
@@ -685,8 +817,8 @@ the counter enabled adds 1 to the packet count and its packet length (H92 bits
 Meters
 ------
 
-Each stage has 1,024 two-rate three-color meters after RFC 2698, "A Two Rate
-Three Color Marker". A packet with the meter enabled uses meter ``n mod 1024``.
+Each stage has 1,024 two-rate three-color meters after "A Two Rate Three Color
+Marker", section 3 (Metering) and section 4 (Marking). A packet with the meter enabled uses meter ``n mod 1024``.
 The meter row (``meter_row_t``, 256 bits) holds, from bit 0 upwards:
 
 .. list-table::
@@ -812,6 +944,9 @@ Digests
 
 A packet whose digest type container (B60) holds a value *t* from 1 to 8
 produces a digest record from field list *t* - 1. Other values produce none.
+The drop bit plays no part, so a dropped packet produces its record too. B60,
+the head and the fields are read from the PHV as it leaves stage 11, which is
+the PHV that also gives the packet's metadata word.
 The record is a 16-byte head followed by the field bytes:
 
 .. list-table::
@@ -824,7 +959,7 @@ The record is a 16-byte head followed by the field bytes:
    * - 1
      - number of field bytes
    * - 2, 3
-     - ingress port (H93 bits 8:0), most significant byte first
+     - container H93, all 16 bits, most significant byte first
    * - 4 to 9
      - timestamp ({H95, W63}), most significant byte first
    * - 10 to 15
@@ -835,12 +970,19 @@ The record is a 16-byte head followed by the field bytes:
 
 A record of *L* bytes leaves as ``ceil(L/16)`` beats. Record byte *n* is byte
 ``n mod 16`` of beat ``n / 16``. ``o_axis_tlast`` marks the last beat, whose
-``tkeep`` has its low ``L - 16*(beats-1)`` bits set. The stream follows the
+``tkeep`` has its low ``L - 16*(beats-1)`` bits set, and whose bytes above
+them are zero. The stream follows the
 AXI4-Stream rules: once ``tvalid`` is high, it and the beat stay unchanged
-until ``tready`` is high.
+until ``tready`` is high. While ``tvalid`` is low, ``tdata``, ``tkeep`` and
+``tlast`` carry no defined value.
 
-Records pass a token bucket and a FIFO of 16 records. The bucket holds up to
-``BURST * 65536`` units and is zero after reset. At every clock edge, if a
+Records pass a token bucket and a FIFO of 16 records. The record of a packet
+that leaves on the TM port in clock *T* arrives at the bucket in clock
+*T* - 3, and the edge that ends clock *T* - 3 is the edge at which the rules
+below take or drop it and at which ``SENT``, ``DROP_TOKEN`` or ``DROP_FULL``
+counts it. At most one record arrives per clock, in packet order. The bucket
+holds up to ``BURST * 65536`` units. It is zero in clock *R*, and ``RATE``
+units are first added at the edge that ends clock *R*. At every clock edge, if a
 record arrives, the bucket holds at least 65,536 units and the FIFO holds
 fewer than 16 records, the record enters the FIFO, 65,536 units are taken
 and ``RATE`` units are added; otherwise ``RATE`` units are added. The bucket
@@ -849,8 +991,8 @@ and counted in ``DROP_TOKEN``. A record that finds tokens but a full FIFO is
 dropped and counted in ``DROP_FULL``. A record leaving the FIFO at the same
 edge frees its place only after that edge, and a record holds its place
 until its last beat is taken. Every drop sets
-``ERR_STATUS.digest_drop``. Packets are never delayed by digests, and the
-records that leave are, in order, exactly those accepted.
+``ERR_STATUS.digest_drop``, which reads 1 from clock *T* - 1. Packets are
+never delayed by digests, and the records that leave are, in order, exactly those accepted.
 
 Control plane
 =============
@@ -865,20 +1007,70 @@ Reads and writes of addresses that no register answers, and writes to
 read-only registers, answer SLVERR and change nothing. These answers, and a
 ``wstrb`` other than ``4'hF``, set ``ERR_STATUS.bad_access`` and count in
 ``BAD_ACCESS``. Address bits 1:0 are ignored. Write-only registers read as zero with OKAY. Register bits that are
-not listed read as zero and ignore writes. Reads and writes are
+not listed read as zero and ignore writes. A read answered SLVERR returns
+zero data. Reads and writes are
 independent, and a read is answered while a write is held.
+
+Access order
+------------
+
+A write to a global register is applied at the end of the clock in which the
+slave takes it, the clock of the later of its AW and W handshakes, and
+``o_axil_bvalid`` rises for it in the next clock. A held write (see `Indirect
+table access`_) is likewise applied in the clock before its ``bvalid``. A read
+returns a global register as it stands in the clock of its AR handshake (see
+`Pipeline counters`_). It includes every write whose ``bvalid`` rose in that
+clock or earlier and no write applied in that clock itself, so a read whose AR
+handshake falls in the clock of the later handshake of a write to the same
+register returns the old value. This holds for a read of ``ERR_STATUS`` in
+the clock of a write of one to clear it too. Counters and status bits that
+events update follow the same rule, and a read includes the updates of earlier
+clocks and none of its own clock.
+
+Two accesses to one ring register are ordered by the ring (see `Ring
+timing`_). A ring read returns the value of a ring write to the same register
+when its AR handshake comes in a later clock than the write's later
+handshake, and the old value when it comes in the same clock or earlier.
+Reads pass a write held by a flip (see `Flips`_) and return the old value
+until it is applied.
 
 Error handling
 --------------
 
 Every error sets its bit in ``ERR_STATUS`` and, except the digest drops that
 the digest unit counts, adds one to its own counter. The table below gives each
-error's cause and answer. A bit stays set until software writes a one to it,
-and an error raised in the clock of that write stays set. ``o_irq`` is high
-while any bit set in ``ERR_STATUS`` is also set in ``IRQ_EN``. The global
+error's cause and answer. A bit stays set until software writes a one to it.
+``o_irq`` is high in every clock in which a bit of ``ERR_STATUS`` and the same
+bit of ``IRQ_EN`` both read 1, and low in every other clock. The global
 block's counters are 16 bits wide, saturate at 65,535 and are cleared only by reset and by
-``ERR_CLEAR``. Clearing a status bit leaves its counter alone. A counter
-cleared in the clock of one of its errors holds that error (it reads 1).
+``ERR_CLEAR``. Clearing a status bit leaves its counter alone, and clearing a
+counter through ``ERR_CLEAR`` leaves its status bit alone.
+
+An error is raised in one clock, and its status bit and its counter show it
+from the next clock on. A write of ``ERR_STATUS`` or ``ERR_CLEAR`` acts in its
+apply clock, so the cleared bits and counters read 0 from the first clock of its
+response. An error raised in the apply clock is kept: its bit stays set, and
+its counter reads the number of its errors raised in that clock (1, or 2 for
+a read and a write answered ``bad_access`` together).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Error
+     - First clock in which its bit reads 1
+   * - ``refused``, ``bad_cmd``, ``bad_access``
+     - the first clock in which the SLVERR response (``o_axil_bvalid`` or
+       ``o_axil_rvalid``) is valid
+   * - ``unclaimed``
+     - *S* + *L* - 6 for a control slot that entered in clock *S*, with *L*
+       the program's latency (see `Indirect table access`_)
+   * - ``credit_overflow``
+     - *t* + 2 for a credit dropped in clock *t*
+   * - ``bad_hdr``
+     - *a* + 3 for a header accepted in clock *a*
+   * - ``digest_drop``
+     - *T* - 1 for the record of a packet that leaves in clock *T*
 
 .. list-table::
    :header-rows: 1
@@ -927,7 +1119,8 @@ cleared in the clock of one of its errors holds that error (it reads 1).
      - SLVERR, nothing changes
      - ``BAD_ACCESS``
 
-A read and a write answered SLVERR in the same clock count two. A write with
+A read and a write whose SLVERR responses first become valid in the same
+clock count two. A write with
 ``wstrb`` other than ``4'hF`` is a bad access whatever its address and data. It
 is answered at once, even to ``CMD`` while a command is busy, and is never
 refused or counted as a bad command.
@@ -976,15 +1169,15 @@ Global registers (``0x00000``):
    * - 0x01C
      - ``IN_FLIGHT``
      - RO
-     - [15:0] slots of any kind in the pipeline
+     - [15:0] slots of any kind in the pipeline (see `Pipeline counters`_)
    * - 0x020
      - ``PKT_IN``
      - RO
-     - headers accepted, wrapping
+     - [31:0] headers accepted, wrapping from 0xFFFFFFFF to 0
    * - 0x024
      - ``PKT_OUT``
      - RO
-     - packets sent to the TM, wrapping
+     - [31:0] packets sent to the TM, wrapping from 0xFFFFFFFF to 0
    * - 0x028
      - ``UNCLAIMED``
      - RO
@@ -1014,7 +1207,8 @@ Global registers (``0x00000``):
    * - 0x100
      - ``CMD``
      - RW
-     - [2:0] op, [7:4] table, [11:8] stage; a write issues the command
+     - [2:0] op, [7:4] table, [11:8] stage; a write issues the command, and a
+       read returns the fields of the last command issued
    * - 0x104
      - ``CMD_ADDR``
      - RW
@@ -1028,11 +1222,54 @@ Global registers (``0x00000``):
      - RW
      - entry data, word *i* is data bits ``32i+31:32i``
 
-``STATUS.idle`` is set when no slot of any kind is in the pipeline and
+``STATUS.idle`` reads 1 in a clock in which no slot of any kind is in the
+pipeline, no command or initialization slot is waiting to enter, and
 ``o_hdr_ready`` is low, so that no header can be accepted in the same clock.
+A header accepted in clock *a* is in the pipeline from clock *a* + 1 through
+the clock of its ``o_tm_valid``. A control, flip or initialization slot that
+entered in clock *S* is in the pipeline from clock *S* + 1 through clock
+*S* + *L*, with *L* the program's latency. A command waits to enter from the
+first clock of its ``CMD`` write's response through the clock in which its
+slot enters, and initialization slots wait from clock *R* through clock
+*R* + 8,192. Digest
+records in the bucket, the FIFO or on the stream, ring accesses and AXI4-Lite
+transactions do not count.
 Software disables the ingress and waits for ``idle`` before changing the parse
 depth or a dependency setting, because with the ingress enabled
 ``o_hdr_ready`` is high in most clocks and the change is refused.
+
+Pipeline counters
+-----------------
+
+A read of a global register returns the value that the register holds in the
+clock of the read's address handshake. The clocks below are counted as in
+`Latency`_, and *L* is the latency of the program loaded.
+
+``IN_FLIGHT`` counts the slots that have entered the pipeline and not left it.
+A slot enters in the clock in which the ingress accepts it and leaves in the
+clock in which it reaches the end of the deparser, which for a packet is its
+clock of ``o_tm_valid``. Every kind of slot counts: headers (bad headers
+included), command slots for writes, reads, read-and-clears and flips (claimed
+or not) and initialization slots. All of them take *L* clocks, so a slot
+accepted in clock *a* is counted in clocks *a* + 1 to *a* + *L*. A read in
+the clock that accepts a slot does not see it, and a read in the clock of a
+packet's ``o_tm_valid`` still counts that packet. A parser re-entry is the
+same packet and is not counted again, and neither the idle clock behind a
+read-and-clear nor a clock claimed by a re-entry counts. The count is zero
+after reset and never exceeds *L*.
+
+A read or flip slot returns to the control unit as it enters the deparser.
+``CMD_STATUS.busy`` and ``STATUS.flip_pending`` are therefore clear from clock
+*a* + *L* - 6, while ``IN_FLIGHT`` still counts the slot up to clock *a* +
+*L*, and ``STATUS.idle`` rises only after that.
+
+``PKT_IN`` counts accepted headers, bad headers included, and ``PKT_OUT``
+counts clocks of ``o_tm_valid``. A header accepted in clock *a* is counted
+from clock *a* + 1, and a packet sent in clock *d* from clock *d* + 1. Both
+counters are 32 bits wide and wrap from 0xFFFFFFFF to 0. Only reset clears
+them. Reading them changes nothing, and there is no read-and-clear. In every
+clock ``IN_FLIGHT`` equals ``PKT_IN`` - ``PKT_OUT`` (modulo 2\ :sup:`32`)
+plus the command and initialization slots in the pipeline.
 
 Indirect table access
 ---------------------
@@ -1047,18 +1284,46 @@ staging registers. ``CMD_STATUS.busy`` is set from the write of ``CMD`` until
 the slot has entered the pipeline and, for a read or a flip, until it has
 returned.
 
-While ``busy`` is set, a write to ``CMD``, ``CMD_ADDR`` or a staging register
-is held: the slave takes it, but applies it and answers only when ``busy``
-clears. Software therefore never loses an entry by issuing commands back to
-back, and a returning read never overwrites staging that software is
-refilling. A command whose op, stage or table is not listed answers SLVERR and
-sets ``ERR_STATUS.bad_cmd``. A control slot that no unit executes (an
+The slot of a command enters the pipeline in clock *B* + 1, where *B* is the
+first clock in which the response of its ``CMD`` write is valid. When a parser
+re-entry claims clock *B* + 1, the slot enters in the first later clock that
+no re-entry claims. It enters whether or not the ingress is enabled and
+whether or not credits are held, and ``o_hdr_ready`` is low in the clock *S*
+in which it enters. ``CMD_STATUS.busy`` reads 1 from clock *B*. After a write
+it reads 0 from clock *S* + 1. A read or a flip returns to the control plane
+in clock *S* + *L* - 7, with *L* the latency of a header accepted in clock
+*S* (see `Latency`_), and ``busy`` and ``STATUS.flip_pending`` read 0, and the
+staging registers hold the read data, from clock *S* + *L* - 6. A held write
+of ``CMD``, ``CMD_ADDR`` or a staging register is applied in the first clock
+in which ``busy`` reads 0, and its response is valid from the next clock.
+
+While ``busy`` is set, and until initialization is done, a write to ``CMD``,
+``CMD_ADDR`` or a staging register is held. The slave takes it, but applies it
+only at the end of the first clock in which a read would return
+``CMD_STATUS.busy`` = 0 and ``STATUS.init_done`` = 1, and ``o_axil_bvalid``
+rises for it in the next clock. A returning read writes its data into the
+staging registers at the clock edge at which ``busy`` clears, one clock before
+a held staging write is applied. Software therefore never loses an entry by
+issuing commands back to back, and a returning read never overwrites staging
+that software is refilling. A read of one of these registers while a write to
+it is held returns the value before that write.
+
+A ``CMD`` write is checked when it is applied, after any hold. It is a bad
+command unless its op is 1 to 4 and, for ops 1 to 3, its table is 0 to 9 and
+its stage 0 to 11. A flip ignores the table and stage fields and bits 15:12 of
+``CMD_ADDR``. A bad command answers SLVERR, sets ``ERR_STATUS.bad_cmd`` and
+counts in ``BAD_CMD``. It sends no slot and changes no other register, so
+``CMD`` still reads the last command issued and ``CMD_STATUS.unclaimed``
+keeps its value. A control slot that no unit executes (an
 address beyond the table's size) sets ``ERR_STATUS.unclaimed`` and
 ``CMD_STATUS.unclaimed``, and a read of it returns zero data.
-``CMD_STATUS.unclaimed`` stays set until the next write of ``CMD``. A posted
-write is found unclaimed only when its slot reaches the deparser, so its bit
-can be set after the next command was issued, and a set in the clock of a
-``CMD`` write wins.
+Every write, read or read-and-clear slot is found unclaimed, or not, when it
+returns in clock *S* + *L* - 7, posted writes included, and ``CMD_STATUS.unclaimed``, ``ERR_STATUS.unclaimed``
+and ``UNCLAIMED`` show it from clock *S* + *L* - 6. A posted write can
+therefore set the bit after the next command was issued. A write of ``CMD``
+that issues a command clears ``CMD_STATUS.unclaimed`` from the first clock of
+its response, unless a returning slot sets it in that same clock, in which case
+it reads 1.
 
 Tables and their staging layout (table id in ``CMD[7:4]``):
 
@@ -1106,14 +1371,16 @@ Tables and their staging layout (table id in ``CMD[7:4]``):
      - meter 0 to 1023
      - 0 to 7 (``meter_row_t``)
 
-An entry in staging words is the packed structure from bit 0 upwards; for
-example exact entry 0 has its key in words 0 to 3 and
-``{valid, res_idx, ad_addr, action}`` in word 4 bits 31:0. A ternary entry has
-its value in words 0 to 4, its mask in words 5 to 9,
-``{valid, res_idx, ad_addr, action}`` in word 10 and ``{next_en, next_table}``
-in word 11 bits 4:0. A chained entry has the low value and mask in words 0 to
-9, the high value and mask in words 10 to 19, and the action fields in words
-20 and 21. Writing it sets both entries valid or invalid together and gives
+An entry in staging words is the packed structure from bit 0 upwards, the low
+bits of a field in the lower word. The action word of an exact or ternary
+entry is [31] ``valid``, [30:17] ``res_idx``, [16:5] ``ad_addr`` and [4:0]
+``action``. Exact entry 0 has its key in words 0 to 3 and its action word in
+word 4, and entry 1 the same in words 5 to 9. A ternary entry has its value in
+words 0 to 4, its mask in words 5 to 9, its action word in word 10 and
+[4] ``next_en`` and [3:0] ``next_table`` in word 11. A chained entry has the
+low value in words 0 to 4, the low mask in words 5 to 9, the high value in
+words 10 to 14, the high mask in words 15 to 19, its action word in word 20
+and ``next_en`` and ``next_table`` in word 21 as in word 11. Writing it sets both entries valid or invalid together and gives
 entry 2\ *p* + 1 the same action fields. Reading it returns the action fields
 of entry 2\ *p* and a valid bit that is the AND of the two entries' valid
 bits.
@@ -1131,21 +1398,18 @@ action data and instructions the zero is written into a one-port RAM in the
 first clock that no packet reads it. When a parser re-entry claims the clock
 behind a read-and-clear, the idle clock moves to the first clock that no
 re-entry claims, so every clock refused to a header has exactly one cause. A read returns zero in
-the staging words above the entry. A command to an address beyond a table's
+the staging words above the entry and in the bits above the entry in its last
+word (bits 31:5 of ternary word 11 and of chained word 21). A command to an address beyond a table's
 size is unclaimed, and so is an instruction chunk of 14 or 15.
-
-An instruction is written in 14 chunks, each its own control slot, and packets
-between two chunks see a mix of old and new slots. Software therefore writes a
-new instruction under an action id that no entry uses, and then points the
-entries or the miss action at it.
 
 Ordering of table writes
 ------------------------
 
 Control slots travel in the packet stream. Each part of an entry is written at
 the pipeline point where packets read that part, so a table write takes effect
-exactly at its place in the stream: packets accepted before the command's slot
-entered the pipeline see the old entry, and packets behind it see the new one.
+exactly at its place in the stream: headers accepted in clocks before the
+clock *S* in which the slot entered see the old entry, and headers accepted
+after clock *S* see the new one.
 A read returns the entry as the packets around it see it. No lookup ever sees
 a half-written entry.
 
@@ -1155,6 +1419,45 @@ K is present in both places and every lookup finds it; a duplicate always
 returns the same action fields, so the order of hits decides nothing.
 Software must keep every key in at most one place outside a move, and must
 copy the resource index with the entry so that its state follows the key.
+
+Atomic updates
+--------------
+
+Each command writes one unit whole, at one place in the stream, and every
+packet sees either all of the old unit or all of the new one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Unit of one command
+   * - exact ways
+     - one row of one way, both of its entries
+   * - stash
+     - one entry of one bank
+   * - action data
+     - one 256-bit row
+   * - instructions
+     - one chunk of 16 slots
+   * - ternary entry
+     - value, mask, valid bit and action fields of one entry
+   * - chained ternary entry
+     - both entries of the pair, with their action fields
+   * - SALU rows, counter pairs, meter rows
+     - one register row, one counter pair, one meter row
+
+Nothing larger is atomic under traffic. An instruction takes 14 commands, and
+packets between two chunks see a mix of old and new slots. Software therefore
+writes a new instruction under an action id that no entry uses, and then
+points the entries or the miss action at it. In the same way an entry is
+written after the action-data row and the instruction that it points to.
+Writes to banked stage registers reach the shadow bank only, and a flip makes
+the whole shadow bank of every stage in its mask active at one place in the
+stream (see `Flips`_). A parser entry is committed whole by ``PCOMMIT`` (see
+`Parser`_). Every other register write, to a global register,
+``PARSER_CFG``, an ``EMIT`` entry or a digest register, takes effect on its
+own, so a change that packets must see whole and that spans several of these
+registers is made while the ingress is disabled.
 
 Flips
 -----
@@ -1172,6 +1475,27 @@ the deparser. While it is outstanding, a ring write to a banked register
 write the new shadow bank immediately after issuing the flip. After a flip the
 shadow bank holds the previous configuration.
 
+A flip swaps the banked registers of each stage in its mask: ``TABLE_CTRL``,
+the key and hash settings, ``NEXT_TABLE``, ``MISS_ACTION``,
+``MISS_RESOURCE``, the gateway, the action map and the SALU instructions.
+Lookups also read the stash of the packet's bank. The way rows, action data,
+instructions, ternary entries, register arrays, counters and meters have one
+copy, which both banks share. A flip therefore retargets a whole exact table
+when the two banks use disjoint row ranges of the ways (``WAY0_ROWS`` and
+``WAY1_ROWS``), each with the stash of its own bank, and a keyless table
+through ``MISS_ACTION`` and ``MISS_RESOURCE``, provided that the action data,
+instructions and resource indices of the new table lie where the old table
+does not reach. A flip cannot retarget a ternary table. Its 256 entries have
+no base register and every lookup searches all of them, so a flip changes only
+how the ternary key is built and whether the table is searched. A ternary
+table is changed by entry writes, in stream order.
+
+A ring read of a banked register or of ``STAGE_STATUS`` of a stage in the mask
+returns the old shadow bank and active bank when its AR handshake comes before
+``o_axil_bvalid`` rises for the flip's ``CMD`` write, and the new ones when it
+comes in a clock in which ``STATUS.flip_pending`` reads 0 again. In between,
+which of the two it returns is free.
+
 Refused operations
 ------------------
 
@@ -1183,8 +1507,9 @@ SLVERR, ``ERR_STATUS.refused`` is set and ``REFUSED`` counts it.
 
 A write that passes the check goes ahead and its answer is OKAY. A
 ``DEPENDENCY`` write then travels the configuration ring, so it reaches the
-stages some clocks later and its response comes about 20 clocks after the
-check clock (more while ring reads are waiting, which go first). To keep
+stages some clocks later and its response comes 17 clocks after the ring
+sends it (see `Ring timing`_), which is the check clock unless a ring read
+goes first. To keep
 every header under one setting, ``o_hdr_ready`` is low in every clock from
 the check clock up to and including the first clock in which
 ``o_axil_bvalid`` is high for that write. This holds for a ``CTRL`` write that
@@ -1197,8 +1522,20 @@ in the parser.
 Configuration ring
 ------------------
 
-Registers outside the global block are reached over the configuration ring.
-Their accesses complete in about 20 clocks. Unit bases:
+Registers outside the global block are reached over the configuration ring,
+which carries one access at a time. An access asks for the ring in the clock
+in which it arrives, which is the clock of its address handshake for a read
+and the check clock for a write. It is granted in that clock if the ring is
+free, and otherwise in the clock in which the response of the access on the
+ring becomes valid. A read and a write that ask in the same clock are granted
+read first. The response of an access granted in clock *g* is valid from
+clock *g* + 17. A ring access is therefore answered within 34 clocks of its
+arrival, except a write held behind a flip (see `Flips`_), which asks for the
+ring only when it is released. An access to an address inside a unit that no
+register answers goes round the ring and is answered SLVERR at *g* + 17. An
+access outside every unit (stage numbers 12 to 15 included) and a refused
+write do not use the ring and are answered in the clock after they arrive.
+Unit bases:
 
 .. list-table::
    :header-rows: 1
@@ -1280,7 +1617,7 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x014, 0x018
      - ``HASH_SEED0``, ``HASH_SEED1``
      - RW
-     - seeds of way 0 and way 1
+     - [31:0] seeds of way 0 and way 1
    * - 0x01C, 0x020
      - ``WAY0_ROWS``, ``WAY1_ROWS``
      - RW
@@ -1313,11 +1650,11 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x184 + 0x10 * *c*
      - ``GW_MASK[c]``
      - RW
-     - mask
+     - [31:0] mask
    * - 0x188 + 0x10 * *c*
      - ``GW_CONST[c]``
      - RW
-     - constant B
+     - [31:0] constant B
    * - 0x200 + 4 * *m*
      - ``ACTION_MAP[m]``
      - RW
@@ -1332,11 +1669,11 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x244 + 0x40 * *s* + 0x10 * *i*
      - ``SALU_CONST0[s][i]``
      - RW
-     - C0
+     - [31:0] C0
    * - 0x248 + 0x40 * *s* + 0x10 * *i*
      - ``SALU_CONST1[s][i]``
      - RW
-     - C1
+     - [31:0] C1
    * - 0x24C + 0x40 * *s* + 0x10 * *i*
      - ``SALU_OPER[s][i]``
      - RW
@@ -1392,33 +1729,141 @@ Digest registers:
      - RO
      - records dropped at a full FIFO
 
-The three counters are 32 bits wide and wrap. Reset values are zero except
-``RATE`` (65,536) and ``BURST`` (16).
+The three counters are 32 bits wide and wrap.
+
+Ring timing
+-----------
+
+The ring is a loop of registers, one in each unit, in the order control unit,
+parser, stages 0 to 11, deparser and digest. It carries one access at a time
+and never stalls. An access is sent in the clock in which the ring takes it.
+When the ring is free, that is the check clock of a write (the later of its
+address and data handshakes) or the clock of a read's address handshake. A
+read and a write waiting in the same clock go read first, and an access
+waiting behind another is sent 17 clocks after it. A held write (see `Flips`_)
+is sent once its hold ends. The response of every ring access is first valid
+(``o_axil_bvalid`` or ``o_axil_rvalid`` high) exactly 17 clocks after its send
+clock.
+
+With *r* the first clock of the response, each unit meets the access in the
+clock given below. A read returns the register as it is in that clock, and a
+written register holds its new value from the next clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Clock of the access
+     - New value from
+   * - parser
+     - *r* - 16
+     - *r* - 15
+   * - stage *k*
+     - *r* - 15 + *k*
+     - *r* - 14 + *k*
+   * - deparser
+     - *r* - 3
+     - *r* - 2
+   * - digest
+     - *r* - 2
+     - *r* - 1
+
+Each packet reads an unbanked register of the parser, deparser or digest in
+one clock, so it always sees the whole old or the whole new value. Which one
+follows from the clock in which the packet reads the register, so the
+boundary is exact and has no window of free order. With *r* again the first
+clock of the write's response, *a* the clock that accepts a header, *L* the
+latency of the program (see `Latency`_) and *d* = *a* + *L* the clock of the
+packet's ``o_tm_valid``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Register
+     - Read for a packet
+     - The packet sees the new value when
+   * - ``PARSER_CFG``
+     - as the packet enters the parser, in clock *a* + 2
+     - *a* >= *r* - 17
+   * - ``EMIT[i]``
+     - as the packet enters the deparser, in clock *d* - 8
+     - *d* >= *r* + 6
+   * - ``FIELD[t][i]``
+     - as the packet enters the digest unit, in clock *d* - 8
+     - *d* >= *r* + 7
+   * - ``CTRL.first_table``
+     - as the header is accepted, in clock *a*
+     - *a* >= *r*
+
+``CTRL`` is a global register, and its write response comes in the clock after
+its check clock, so a header accepted in the check clock still starts at the
+old first table. Because *L* is at least 48, every header accepted in or after
+clock *r* - 42 sees a new ``EMIT`` entry, and packets in flight when the write
+is issued can see it too, while a new ``PARSER_CFG`` reaches only headers
+accepted from 17 clocks before the response.
+
+The limiter takes ``RATE`` and ``BURST`` through two registers of its own. The
+edges that end clock *r* + 1 and every later clock add the new ``RATE`` and
+cap the bucket at the new ``BURST``, and the edge that ends clock *r* still
+uses the old values. A bucket above a lowered cap is cut to it at the first of
+these edges.
 
 Reset and initialization
 ========================
 
 Reset clears all control state and sets every register to its reset value:
 ingress disabled, all stages disabled in both banks, bank 0 active, parser
-entries, stash entries and deparser entries invalid, credits zero. While
-``i_rst_n`` is low no AXI4-Lite channel is ready, ``o_hdr_ready``,
-``o_tm_valid``, ``o_axis_tvalid`` and ``o_irq`` are low, and credits are not
-counted.
+entries, stash entries and deparser entries invalid, credits zero. Every
+register but ``ID``, ``RATE`` (65,536) and ``BURST`` (16) resets to zero. This
+includes ``CTRL``, ``IRQ_EN``, ``CMD``, ``CMD_ADDR``, the staging registers,
+``PARSER_CFG``, the parser staging, both banks of every banked stage
+register, ``DEPENDENCY`` (match), ``EMIT`` and the digest ``FIELD``
+registers. While
+``i_rst_n`` is low, ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``,
+``o_axil_bvalid``, ``o_axil_rvalid``, ``o_hdr_ready``, ``o_tm_valid``,
+``o_axis_tvalid`` and ``o_irq`` are low, and credits are not counted.
+
+In clock *R* the three AXI4-Lite ready signals are high, and a write or read
+whose handshake falls in clock *R* is served like any other. A credit pulse in
+clock *R* is counted. ``o_hdr_ready``, ``o_tm_valid``, ``o_axis_tvalid``,
+``o_axil_bvalid``, ``o_axil_rvalid`` and ``o_irq`` are low in clock *R*.
 
 After reset the block sends one initialization slot per RAM row, 8,192 in all.
 Slot *r* writes zero into row *r* of every RAM that has that row: both exact
-ways, the action data, row *r* of every instruction chunk, the ternary action
-fields, both SALU arrays, the counters and the meters. Initialization
-and flip slots never set the unclaimed status. ``STATUS.init_done``
-is set once the last of them has entered the pipeline. Register accesses work
-from the first clock after reset. The initialization slots are still in the
-pipeline for about 140 clocks after ``init_done`` is set, so ``STATUS.idle``
-rises only then. Commands are held, like a command while
-busy, until initialization is done, and the header port stays not ready until
-then.
+ways, the action data, row *r* of every instruction chunk, ternary entry *r*
+(value, mask, valid bit and action fields), both SALU arrays, the counters and
+the meters. After initialization every exact, stash and ternary entry is
+therefore invalid with all its fields zero, so the first lookup misses, every
+instruction slot is zero (``NOP``), and every action-data row, register cell,
+counter pair and meter row is zero. A parser entry not committed since reset is
+invalid, and ``PLOAD`` copies zeros from it. Initialization
+and flip slots never set the unclaimed status. Slot *r* enters the pipeline in
+clock *R* + 1 + *r*, and ``STATUS.init_done`` reads 1 from clock *R* + 8,193.
+Register accesses work from clock *R*. With the reset settings (shallow
+parse, every stage match-dependent, latency 136) the last initialization slot
+is in the pipeline through clock *R* + 8,328, so ``STATUS.idle`` reads 1 from
+clock *R* + 8,329 at the earliest. Writes to ``CMD``, ``CMD_ADDR`` and the
+staging registers are held until initialization is done (see `Indirect table
+access`_), while ``CMD_STATUS.busy`` and ``STATUS[2]`` read 0. Other writes
+and every read are answered as usual, except that a ``CTRL`` write that
+changes ``deep`` and every ``DEPENDENCY`` write are refused until
+``STATUS.idle`` is set, because the pipeline is not idle. The header port
+stays not ready until initialization is done.
 
 A reset in mid-traffic discards every slot in flight, including outstanding
 reads and flips. The TM's part is described under `Traffic manager port`_.
+Every other transfer in progress is dropped without a trace:
+
+* An AXI4-Lite write or read whose address or data handshake came before the
+  reset, and whose response had not been taken, is never answered, including
+  a ``CMD`` write held behind a busy command and an access on the ring. A
+  response valid when the reset came is not offered again.
+* A digest record that was partly sent is cut. The sink has seen its first
+  beats without ``o_axis_tlast``, and the first beat after the reset starts a
+  new record. Records still in the FIFO are lost, and ``SENT``,
+  ``DROP_TOKEN`` and ``DROP_FULL`` restart from zero.
+* A reset during initialization restarts it at slot 0.
 
 Latency
 =======
@@ -1475,9 +1920,20 @@ Requests that meet
    * - A parser entry commit under traffic
      - Each transition uses the whole old or the whole new entry; which one a
        packet in flight meets is free.
-   * - A ring write under traffic to ``PARSER_CFG``, ``EMIT``, a digest
+   * - A write under traffic to ``PARSER_CFG``, ``EMIT``, a digest
        register or ``CTRL.first_table``
-     - Packets in flight may see the old or the new value; the order is free.
+     - Each packet sees the whole old or the whole new value, decided by the
+       clock in which it reads the register (see `Ring timing`_).
+   * - A read and a write of one global register with their handshakes in
+       the same clock
+     - The read returns the old value.
+   * - A ring read and a ring write of one register
+     - The read returns the old value when its AR handshake comes in the
+       clock of the write's later handshake or earlier, or while a flip holds
+       the write, and the new value otherwise.
+   * - A ring read of a banked register or ``STAGE_STATUS`` during a flip of
+       that stage
+     - The old or the new shadow bank; which one is free.
    * - A ring write to a banked register under traffic
      - It reaches the shadow bank and is seen only after a flip.
    * - A ring write to a banked register during a flip of that stage
@@ -1491,7 +1947,9 @@ Requests that meet
      - The header waits (``o_hdr_ready`` low) from the write's check clock
        through the first clock of its write response.
    * - A credit returned in the clock a header is accepted
-     - Both counted; the credit count changes by zero.
+     - Both counted, and the credit count does not change. This holds at
+       4,095 credits too, where the credit is not dropped and no error is
+       raised.
    * - A digest record and a full FIFO or an empty bucket
      - The record is dropped whole and counted; the packet is not delayed.
    * - A write to ``ERR_STATUS`` in the clock an error is raised

@@ -37,7 +37,7 @@ header `sw/pzl_regs.h`.
   - a 224-slot VLIW action unit fed by a 4K x 256-bit action-data RAM and 32
     instructions;
   - two stateful ALUs of 16K x 32 bits with cells of 8 to 64 bits, single or
-    paired, 8K 64-bit counter pairs and 1K RFC 2698 meters, each doing one
+    paired, 8K 64-bit counter pairs and 1K two-rate three-color meters, each doing one
     read-modify-write per clock at any index with forwarding and no stall,
     and a loop of one compare or add and its selects;
   - an output PHV taken straight from registers, so every signal between
@@ -293,12 +293,6 @@ Checks that are partial:
   `return` in a function, so such arms show as holes.
 
 Weaknesses and limits:
-- The specification leaves four points open that a verifier would need:
-  when a slot starts and stops counting in `IN_FLIGHT`, the clock after
-  which every packet sees a ring write to `PARSER_CFG`, `EMIT`, a digest
-  register or `CTRL.first_table` (the tests allow 20 clocks after the write's
-  answer), which bank the metadata `bank` bit gives for a stage whose table
-  did not run, and the width of `PKT_IN` and `PKT_OUT`.
 - The input budget covers the control unit's 46 ps clock tree, but the RAM
   units' trees reach 83 to 258 ps at the fast corner and hold carries the
   full 50 ps uncertainty, so their short paths are still padded with hold
@@ -340,3 +334,14 @@ Weaknesses and limits:
 - After an interrupted top-level Verilator build its folder must be removed,
   because the hierarchical build then finds its verilation up to date and
   looks for a make file that was never written.
+- A flip retargets a whole exact or keyless table but not a ternary table,
+  whose 256 entries both banks share with no base register, so the
+  requirement that a flip retargets a whole table is met for exact and
+  keyless tables only (Pozzuoli-MAP interface, Flips).
+- A stage disabled in a packet's bank does not evaluate its gateway, so a
+  packet whose next-table value names that stage runs no later table.
+- During initialization `CMD_STATUS.busy` reads 0 while writes to `CMD`,
+  `CMD_ADDR` and the staging registers are held, and a held write stalls
+  every later write until `init_done` is set.
+- The reference model and the test programs take the action slot layout
+  from the RTL package rather than from the specification.
