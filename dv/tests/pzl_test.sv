@@ -668,6 +668,7 @@ module pzl_test
   `include "pzl_test_reentry.svh"
   `include "pzl_test_clear_lost.svh"
   `include "pzl_test_table_meet.svh"
+  `include "pzl_test_spec_timing.svh"
 
   initial begin
     bit found;
@@ -707,6 +708,7 @@ module pzl_test
         if (!found) dispatch_digest_drops(test_name, found);
         if (!found) dispatch_reentry(test_name, found);
         if (!found) dispatch_clear_lost(test_name, found);
+        if (!found) dispatch_spec_timing(test_name, found);
         if (!found) begin
           $error("test: unknown test %s", test_name);
           $finish;
