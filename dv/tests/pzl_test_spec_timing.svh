@@ -468,6 +468,7 @@ task automatic sp_window(input sp_reg_e which, input logic [19:0] addr, input bi
   longint check_clock;
   longint boundary;
   int     delay;
+  string  clock_kind;
   delay = global ? 1 : SpRingDelay;
   lead = longint'(SpWindow / 2) - longint'(boundary_offset + delay + 1);
   @(negedge tb.clk);
@@ -510,10 +511,12 @@ task automatic sp_window(input sp_reg_e which, input logic [19:0] addr, input bi
     expect_that(every_edge, $sformatf("limiter: no record at some edge from %0d to %0d", sp_r - 2,
                                       sp_r + 6));
   end
+  if (which == SP_EMIT || which == SP_FIELD) clock_kind = "o_tm_valid";
+  else if (which == SP_LIMITER) clock_kind = "record edge";
+  else clock_kind = "acceptance";
   $display("test: %s written %08h, response in clock %0d, first new value in clock %0d (%s)",
            sp_ring_name(which), reg_value, sp_r, (which == SP_LIMITER) ? sp_r + 1 : boundary,
-           (which == SP_EMIT || which == SP_FIELD) ? "o_tm_valid" :
-           (which == SP_LIMITER) ? "record edge" : "acceptance");
+           clock_kind);
   sp_records(which, boundary);
 endtask
 
