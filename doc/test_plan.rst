@@ -246,6 +246,33 @@ model's count. Programs are loaded through AXI4-Lite only.
        points ``c_ternary_write_beside_lookup`` and
        ``c_exact_lookup_beside_write``, and reaches
        ``c_exact_key_in_two_places``
+   * - ``top_spec_timing``
+     - the exact clock rules of the specification, checked at the ports and
+       registers only. ``IN_FLIGHT``, ``PKT_IN`` and ``PKT_OUT`` are read with
+       the address handshake aimed at a lone header's accept clock, the clock
+       after it, its ``o_tm_valid`` clock and the clock after that, at the
+       clock after and the *L*-th clock after posted-write slots, and at
+       random clocks under gapped traffic, each against the count that the
+       rule gives from the accept, ``o_tm_valid`` and control-slot clocks
+       seen at the ports (a control slot is a clock with ``o_hdr_ready`` low,
+       and their number must equal the commands sent). ``STATUS`` busy and
+       flip-pending bits are read at *a* + *L* - 7 and *a* + *L* - 6 of two
+       read commands and two flips, with ``IN_FLIGHT`` at *a* + *L* and
+       *a* + *L* + 1. ``PARSER_CFG``, ``EMIT[0]``, ``FIELD[0][0]`` and
+       ``CTRL.first_table`` are each written and restored with 24 headers on
+       consecutive clocks around the boundary, and every packet must equal the
+       model under the value that its accept or ``o_tm_valid`` clock selects,
+       with packets on both sides of the boundary clock. The write response
+       must come 17 clocks after the check clock (one for ``CTRL``). Records
+       are checked by their timestamp against the field list selected and
+       against a token bucket and FIFO count run from the record edges and
+       last beats seen at the stream port, through ``RATE`` 0 and back and
+       ``BURST`` 0 and back, with ``SENT``, ``DROP_TOKEN`` and ``DROP_FULL``
+       exact. Two flips of stages 2 to 6 under traffic on every clock, with
+       first table 1, give a stage not named, a gateway skip, a keyless
+       table, a disabled stage and stages named by no next-table value. The
+       ``bank`` field of every packet of the test must equal the banks left
+       by the flips whose slot clock came before its accept clock
 
 Every stateful top-level test ends by comparing all SALU, counter and meter
 rows of every stage through the RAM models with the model, and by reading the
@@ -353,8 +380,9 @@ with the checkers bound (``*_sva``). It runs before a release and after any
 change to the RTL of a stage or the parser.
 
 ``top_write_order``, ``top_control_status``, ``top_ring_free_order``,
-``top_digest_drops``, ``top_reentry``, ``top_reentry_clear`` and
-``top_clear_lost`` are in the full list only. Each takes 66 to 140 s of
+``top_digest_drops``, ``top_reentry``, ``top_reentry_clear``,
+``top_clear_lost`` and ``top_spec_timing`` are in the full list only. Each
+takes 58 to 140 s of
 processor time, of which the initialization alone is about 55 s, so they are
 kept out of the CI list.
 
