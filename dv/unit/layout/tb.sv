@@ -816,13 +816,13 @@ module tb;
     check_all("PZL_VOP_DEPOSIT", hdr("PZL_VOP_DEPOSIT"), VOP_DEPOSIT, 14);
     check_all("PZL_VOP_INVALID", hdr("PZL_VOP_INVALID"), VOP_INVALID, 15);
 
-    // the specification names the b_src choices in order but gives them no codes
-    check_package("PZL_BSRC_ACTION_DATA", hdr("PZL_BSRC_ACTION_DATA"), BSRC_ACTION_DATA);
-    check_package("PZL_BSRC_IMM", hdr("PZL_BSRC_IMM"), BSRC_IMM);
-    check_package("PZL_BSRC_OWN", hdr("PZL_BSRC_OWN"), BSRC_OWN);
-    check_package("PZL_BSRC_ZERO", hdr("PZL_BSRC_ZERO"), BSRC_ZERO);
+    // Interface specification, Actions: the slot table gives the b_src codes
+    check_all("PZL_BSRC_ACTION_DATA", hdr("PZL_BSRC_ACTION_DATA"), BSRC_ACTION_DATA, 0);
+    check_all("PZL_BSRC_IMM", hdr("PZL_BSRC_IMM"), BSRC_IMM, 1);
+    check_all("PZL_BSRC_OWN", hdr("PZL_BSRC_OWN"), BSRC_OWN, 2);
+    check_all("PZL_BSRC_ZERO", hdr("PZL_BSRC_ZERO"), BSRC_ZERO, 3);
 
-    // slot fields; only op has bits in the specification
+    // Interface specification, Actions: the slot table gives every field's bits
     check_package_spec("VLIW slot width", $bits(vliw_slot_t), 40);
     check_package_spec("VLIW slot width constant", VLIW_SLOT_W, 40);
     vliw_slot = '0;
@@ -830,35 +830,37 @@ module tb;
     check_all("pzl_vliw_slot op field", hdr_call("pzl_vliw_slot", ALL), 40'(vliw_slot), 'hF);
     vliw_slot = '0;
     vliw_slot.pred_en = '1;
-    check_package("pzl_vliw_slot pred_en field", hdr_call("pzl_vliw_slot", 0, ALL), 40'(vliw_slot));
+    check_all("pzl_vliw_slot pred_en field", hdr_call("pzl_vliw_slot", 0, ALL), 40'(vliw_slot),
+              40'h10);
     vliw_slot = '0;
     vliw_slot.pred_inv = '1;
-    check_package("pzl_vliw_slot pred_inv field", hdr_call("pzl_vliw_slot", 0, 0, ALL),
-                  40'(vliw_slot));
+    check_all("pzl_vliw_slot pred_inv field", hdr_call("pzl_vliw_slot", 0, 0, ALL), 40'(vliw_slot),
+              40'h20);
     vliw_slot = '0;
     vliw_slot.pred_idx = '1;
-    check_package("pzl_vliw_slot pred_idx field", hdr_call("pzl_vliw_slot", 0, 0, 0, ALL),
-                  40'(vliw_slot));
+    check_all("pzl_vliw_slot pred_idx field", hdr_call("pzl_vliw_slot", 0, 0, 0, ALL), 40'(vliw_slot),
+              40'hC0);
     vliw_slot = '0;
     vliw_slot.b_src = b_src_e'('1);
-    check_package("pzl_vliw_slot b_src field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, ALL),
-                  40'(vliw_slot));
+    check_all("pzl_vliw_slot b_src field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, ALL), 40'(vliw_slot),
+              40'h300);
     vliw_slot = '0;
     vliw_slot.a_sel = '1;
-    check_package("pzl_vliw_slot a_sel field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, ALL),
-                  40'(vliw_slot));
+    check_all("pzl_vliw_slot a_sel field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, ALL), 40'(vliw_slot),
+              40'h1_FC00);
     vliw_slot = '0;
     vliw_slot.b_field = '1;
-    check_package("pzl_vliw_slot b_field field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, 0, ALL),
-                  40'(vliw_slot));
+    check_all("pzl_vliw_slot b_field field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, 0, ALL), 40'(vliw_slot),
+              40'h3E_0000);
     vliw_slot = '0;
     vliw_slot.imm = '1;
-    check_package("pzl_vliw_slot imm field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, 0, 0, ALL),
-                  40'(vliw_slot));
+    check_all("pzl_vliw_slot imm field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, 0, 0, ALL), 40'(vliw_slot),
+              40'h3F_FFC0_0000);
     vliw_slot = '1;
     vliw_slot.reserved = '0;
-    check_package("pzl_vliw_slot all fields", hdr_call(
-                  "pzl_vliw_slot", ALL, ALL, ALL, ALL, ALL, ALL, ALL, ALL), 40'(vliw_slot));
+    check_all("pzl_vliw_slot all fields", hdr_call(
+                  "pzl_vliw_slot", ALL, ALL, ALL, ALL, ALL, ALL, ALL, ALL), 40'(vliw_slot),
+              40'h3F_FFFF_FFFF);
     check_spec("pzl_vliw_slot a_sel reaches the largest group", $countones(
                hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, ALL)) >= $clog2(96), 1);
 
