@@ -106,7 +106,7 @@ TEST.top_reset_traffic_ci := $(TEST.top_reset_traffic) +rp_packets=200 +short_re
 TEST.top_parser_rewrite_ci := $(TEST.top_parser_rewrite) +rw_commits=120 +rw_emit_writes=70 +max_cycles=150000
 TEST.top_l2l3_ci_sva := $(TOP_SVA_FILES) $(wordlist 2,$(words $(TEST.top_l2l3_ci)),$(TEST.top_l2l3_ci))
 
-# make test: every unit bench, each top-level test at one seed and CI length, the target
+# make test: every unit bench, the CI list's top-level tests at one seed and CI length, the target
 # tests at their full figures, and one test with the formal checkers bound
 UNIT_TESTS := $(filter-out top_%,$(patsubst TEST.%,%,$(filter TEST.%,$(.VARIABLES))))
 CI_TESTS := $(UNIT_TESTS) \

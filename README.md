@@ -73,11 +73,11 @@ load and the time of each target. The tools it calls are described in
 | --- | --- |
 | `make lint` | Verilator (`-Wall`) and slang on the simulation build and on the synthesis build, in which the RAM wrappers use the ASAP7 macros. Waivers and their reasons are in `rtl/lint_waivers.vlt`. |
 | `make elab` | Elaboration of the synthesis build, refusing latches, combinational loops, and undriven or multiply driven nets. |
-| `make test` | The tests of `CI_TESTS` in `dv/tests.mk` in the simulator: every unit bench, each top-level test at one seed and a CI length, the target tests at their full figures, and one top-level test with the formal checkers bound. The tests share one pool of one-thread runs, the longest first, with as many jobs as the cores this process may use, fewer where the free memory cannot hold the largest runs side by side. Each result line gives the test's wall time, processor time, peak memory and clocks, and the target ends with a line `N passed, M failed`. Tests listed in `dv/known_failing.txt` run and are reported but do not fail the target. Every test stops on its own cycle watchdog; a wall-clock limit of 1,800 s is a backstop that fails the test. |
+| `make test` | The tests of `CI_TESTS` in `dv/tests.mk` in the simulator: every unit bench, the top-level tests of the CI list at one seed and a CI length, the target tests at their full figures, and one top-level test with the formal checkers bound (the test plan names the top-level tests kept to the full list and why). The tests share one pool of one-thread runs, the longest first, with as many jobs as the cores this process may use, fewer where the free memory cannot hold the largest runs side by side. Each result line gives the test's wall time, processor time, peak memory and clocks, and the target ends with a line `N passed, M failed`. Tests listed in `dv/known_failing.txt` run and are reported but do not fail the target. Every test stops on its own cycle watchdog; a wall-clock limit of 1,800 s is a backstop that fails the test. |
 | `make regress` | Every test of `dv/tests.mk` the same way, outside CI: every seed, the full lengths, the error-counter saturation tests, and a copy of every full-length top-level test with the formal checkers bound (`*_sva`). The test plan lists what each list holds and why. |
 | `make formal` | The SymbiYosys jobs of `formal/`, each under its own time limit and as many at once as the usable cores and free memory hold, with one line per property and one per job (proved by induction or bounded, the depth and the time). Each property is also bound into the simulations as a concurrent assertion (`dv/sva`). |
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), each row against the shortest test seen to kill it at one simulator thread, ending at the first error, as many rows at once as the usable cores and free memory allow. Reports killed, proved equivalent (eqy) and waived rows apart, with counts and times. |
-| `make coverage` | The tests of `CI_TESTS` in Verilator with line and branch coverage of `rtl/` and the cover points of the test plan, merged over the passing runs and reported per file and per unit, failing below 90 % of lines or branches, on a cover point never hit, or on a test failure not listed in `dv/known_failing.txt` or `dv/vl_known_failing.txt`. The stage and the parser and deparser units are each built once as blocks of their own. Exclusions and their reasons are in `dv/coverage_exclusions.txt`. |
+| `make coverage` | The tests of `CI_TESTS` but the checker-bound copy `top_l2l3_ci_sva` (whose checkers add no line of `rtl/`) in Verilator with line and branch coverage of `rtl/` and the cover points of the test plan, merged over the passing runs and reported per file and per unit, failing below 90 % of lines or branches, on a cover point never hit, or on a test failure not listed in `dv/known_failing.txt` or `dv/vl_known_failing.txt`. The stage and the parser and deparser units are each built once as blocks of their own. Exclusions and their reasons are in `dv/coverage_exclusions.txt`. |
 | `make vl-test` | The same tests in Verilator without coverage (`VL_TESTS` selects others). |
 | `make synth` | Synthesis at the ASAP7 slow corner of the parser engine, the parse entry store, the rest of the top, and the stage once for stages 1 to 11 and once as stage 0, each proved equal to its RTL. Netlists are rebuilt when an RTL file or the constraints change. |
 | `make synth-unit U=module` | One module alone, with its equivalence check. |
@@ -106,13 +106,13 @@ load and the time of each target. The tools it calls are described in
 | Layout of every unit, both corners, routed netlist proved equal | every unit | 14 of 14 units meet every figure, from one clean-clone run (see Layout) | `make pnr` |
 | Gate level | every routed unit passes its bench; one top-level test with a netlist, every control output known after reset | 13 routed units pass their benches; `top_l2l3` with the netlist of stages 1 to 11 in stage 2 passes with every control output known (see Layout) | `make gate`, `make gate-top` |
 | Formal proofs | every property proved, bounded depth stated | 11 jobs: the AXI4-Lite slave, digest FIFO, digest stream, ingress, ternary encoder, ternary block (4 entries, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
-| Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,229 of 2,244 lines (99.3 %) and 594 of 601 branches (98.8 %) over the 65 runs of the CI list in Verilator, all passing, and 28 of 28 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions). Same figures in the clean-clone CI runs on two and on six cores | `make coverage` |
+| Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,229 of 2,244 lines (99.3 %) and 594 of 601 branches (98.8 %) over the 65 runs of the CI list in Verilator, all passing, and 28 of 28 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). Same figures in the clean-clone CI runs on two and on six cores | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 98 rows: 91 killed, 6 proved equivalent by eqy (M11, M46, M52, M54, M70, M92), 1 waived (M97, see Known issues); 1,298 s on two cores | `make mutants` (in the two-core `.ci/run`) |
 | Whole CI run (`.ci/run`), 8 cores | 45 minutes | not measured in full with coverage. On six cores (`taskset -c 2-7`) beside the two-core run below, from a clean clone: lint 124 s, elab 4 s, test 490 s (65 passed), coverage 1,587 s (65 passed, the figures of the coverage row), formal 87 s (11 of 11 proved), 2,292 s through formal; its mutant step was stopped when the machine's shared disk filled, so it gives no figure. The last full run on eight cores, before coverage joined, took 1,142 s with mutants at 383 s | `.ci/run` under `taskset -c 2-7` |
 | Whole CI run limited to 2 cores | 105 minutes | **107 minutes** (6,438 s) from a clean clone under `taskset -c 0,1`, all targets passing, with other runs on the remaining six cores throughout (a partial regression, then the six-core run below): lint 186 s, elab 6 s, test 1,547 s (65 passed), coverage 3,170 s, formal 231 s (11 of 11 proved), mutants 1,298 s | `.ci/run` under `taskset -c 0,1` |
 
 The synthesis rows come from one `make synth` in a clean clone (exit status
-0, 2,881 s, stopped once by hand during the stage-0 step and resumed in the
+0, 2,881 s, interrupted once during the stage-0 step and resumed in the
 same folder), whose top step ran again after the change to the ingress
 (686 s, proved equal); the stage and parser rows are the same figures as
 before, from the same RTL.
@@ -120,7 +120,7 @@ before, from the same RTL.
 Synthesis margins are the synthesis tool's own estimate of the layout. The
 tool spends spare time on area, so a margin of a few picoseconds is what it
 left after area recovery, not the depth of the logic. `make synth` runs its
-units one at a time, because the stage and top builds take 8 to 10 GB and
+units one at a time, because the stage and top builds take 8 to 11 GB and
 their proofs 10 to 17 GB. The stage is built twice because stage 0 has no
 dependency select at its entry.
 
