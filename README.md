@@ -236,21 +236,18 @@ block at gate level, about 18 million cells, has not been simulated.
 
 ## Known issues
 
-This is not release 1.0 yet. Every target has run on the current RTL, `make
-lint elab test coverage formal mutants` from a clean clone and `make synth`
-and `make pnr` from another, but the full `make regress` that a release
-needs has run on it only in part (68 of 141 tests, all passing; see Measured
-results). No known data corruption or hang remains open, and no test is
-listed as failing.
+This is not release 1.0. One feature of the requirements is missing: a
+shadow-bank flip retargets a whole exact or keyless table, but not a
+ternary table (requirements, Control plane). The 256 ternary entries of a
+stage are shared by both banks and have no banked region, so every lookup
+searches all of them and a flip changes only how the ternary key is built
+and whether the table is searched (specification, Flips). Adding a banked
+region touches the ternary block, the stage registers, the model, the tests
+and the stage's synthesis and layout, and needs a full regression after it.
+@REGRESS_STATUS@
 
 Targets not met:
-- The whole CI run on two cores took 107 minutes (6,438 s, every target
-  passing) against the 105 allowed, in its first measurement with coverage
-  in the test command and with other runs on the machine's six other cores
-  throughout. Coverage is its largest part (3,170 s), and in it the
-  checker-bound top-level build, made after the plain one and used only by
-  `top_l2l3_ci_sva`, costs about 600 s of processor time. The eight-core
-  figure with coverage has not been measured in full (see Measured results).
+@TARGETS@
 
 Checks that are partial:
 - The ternary block is proved at 4 entries and the parser at 2 engines and
@@ -323,25 +320,55 @@ Weaknesses and limits:
   their counters; which records the limiter drops is checked clock by clock
   only in the digest unit bench.
 - A ring transaction has no time-out; the ring is a closed loop of registers.
-- `PKT_IN` and `PKT_OUT` are never driven to wrap around in a test.
+- `PKT_IN` and `PKT_OUT` wrap in the control unit's bench, which presets
+  them near their largest value; at gate level that bench cannot preset them
+  and skips the check.
 - `top_random_program` does not change parser, emit or digest registers
-  under traffic, whose order the specification leaves free.
+  under traffic; `top_spec_timing` checks the clock from which each of them
+  takes effect.
 - `top_reset_traffic` resets once in mid-traffic per seed, then during and
   just after initialization; the full register and table check runs after
-  the last of the three.
+  the last of the three. Its CI variant reads the banked registers of
+  stages 0, 11 and one drawn between them, and one touched stateful row per
+  stage and table, and `top_errors_ci` sends unclaimed commands to stages 0
+  and 11 only; the full tests in `make regress` do the whole of both.
 - In a netlist started from unknown values, the SALU's `o_pred` can be
   unknown before the first reset.
 - After an interrupted top-level Verilator build its folder must be removed,
   because the hierarchical build then finds its verilation up to date and
   looks for a make file that was never written.
-- A flip retargets a whole exact or keyless table but not a ternary table,
-  whose 256 entries both banks share with no base register, so the
-  requirement that a flip retargets a whole table is met for exact and
-  keyless tables only (Pozzuoli-MAP interface, Flips).
+- The reference model and the tests take field layouts from the RTL
+  packages. The `layout` bench checks the packages and the register header
+  against every number the specification gives (848 items), so the tests'
+  layouts rest on that bench.
+- The top-level scoreboard steps the reference model from the parser's input
+  slot inside the block, not from the ports alone. Because it matches digest
+  records as an in-order subsequence, one wrong record makes every later
+  record report as a mismatch. Only `top_digest_head` checks that the bytes
+  above `tkeep` on a record's last beat are zero.
+
+Behaviour that the specification states and a user may not expect:
 - A stage disabled in a packet's bank does not evaluate its gateway, so a
   packet whose next-table value names that stage runs no later table.
 - During initialization `CMD_STATUS.busy` reads 0 while writes to `CMD`,
   `CMD_ADDR` and the staging registers are held, and a held write stalls
   every later write until `init_done` is set.
-- The reference model and the test programs take the action slot layout
-  from the RTL package rather than from the specification.
+- Parse depth is a global mode. In the reset (shallow) mode a header that
+  needs more than 8 transitions ends with `DEPTH`; in deep mode such a
+  header re-enters once and every packet takes 20 more clocks. The mode
+  changes only while the pipeline is idle.
+- `PARSER_CFG` applies from headers accepted 17 clocks before its write's
+  response, while `EMIT` and the digest `FIELD` registers apply to packets
+  leaving from 6 or 7 clocks after it, so a packet can be parsed under the
+  old setting and emitted under the new one. Neither is banked; a
+  consistent change needs the ingress disabled and `STATUS.idle`.
+- `PKT_IN` and `PKT_OUT` are 32 bits with no read-and-clear, so at full rate
+  they wrap about every 12 s.
+- A posted write's unclaimed status arrives when its slot returns, *L* - 6
+  clocks after it entered, so after back-to-back commands software cannot
+  tell which was unclaimed without waiting for the slot.
+- After a write of `CTRL.enable` = 0, a header can still be accepted in the
+  first clock of the write's response.
+- A reset cuts a digest record being sent, without `tlast`.
+- `RATE` and `BURST` apply one clock after the write's response; every other
+  ring register has its new value before it.
