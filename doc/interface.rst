@@ -9,6 +9,10 @@ header and a 512-bit metadata word to the traffic manager (TM). Learn and
 digest records leave on an AXI4-Stream port. Software programs the block
 through one AXI4-Lite slave.
 
+This document describes the block before release 1.0. It lacks one feature
+that its requirements ask for: a flip cannot retarget a whole ternary table
+(see `Flips`_).
+
 The block has one clock, ``i_clk`` (360 MHz), and one synchronous reset,
 ``i_rst_n``, asserted low. Every port is sampled and driven on the rising
 edge of ``i_clk``. Timings count clocks: a handshake in clock *t* has both
