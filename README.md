@@ -124,32 +124,15 @@ units one at a time, because the stage and top builds take 8 to 11 GB and
 their proofs 10 to 17 GB. The stage is built twice because stage 0 has no
 dependency select at its entry.
 
-`make regress` last ran in full in two parts: 49 tests, every full-length
-top-level test among them, on commit d49aa91, and the other 76 (the unit
-benches, the checker-bound copies and the CI-length copies) on commit
-c4d6378. 118 tests passed and 7 failed, the random-program seeds that then
-missed a stimulus goal and their checker-bound copies, in each of which every
-packet matched the model and no checker fired. The second part took 11,572 s
-of processor time, the longest test `top_reset_traffic_sva` (1,114 s,
-6.2 GB). Since then the ingress keeps the idle clock of a read-and-clear off
-clocks that a re-entry claims. On the current RTL (commit 2e397fa, a clean
-clone), `make regress` was started on six cores and stopped by hand after
-68 of its 141 tests to leave the machine to the CI measurement: all 68
-passed (9,912 s of processor time), among them every full-length
-`top_parser_rewrite`, `top_random_program`, `top_l2l3`, `top_reset_traffic`
-and `top_errors` run, 33 of the 51 checker-bound copies, and the new tests
-`top_reentry`, `top_reentry_clear`, `top_control_status`,
-`top_ring_free_order` and `top_digest_drops`. Before it, these ran on the
-same RTL with `make regress REGRESS_TESTS=...`, all passing: `top_reentry`,
-`top_reentry_clear`, `top_clear_lost`, `top_control_status`,
-`top_write_order`, `top_ring_free_order`, `top_digest_drops` and the
-checker-bound copies of these and of `top_table_meet` (15 tests, 1,095 s of
-processor time). The other 73 tests of the full list, the unit benches among
-them, have not run as part of a regression on this RTL; the CI list covers
-the unit benches and one seed of each top-level test. After the random-program planner change,
-`top_random_program_ci`, `_ci_s3`, `_s1` to `_s4` and `_s1_sva`, `_s2_sva`
-and `_s4_sva` passed (`make run-one`), and ten further seeds (15 to 24) at
-CI length, run by hand and not in the lists, passed as well.
+`make regress` ran in full on commit 507bc1a from a clean clone, with the
+same RTL as the current commit: 141 of 141 tests passed (3,914 s of wall
+time on eight cores, 17,272 s of processor time; longest
+`top_reset_traffic_s2_sva` at 898 s, largest `top_sat_ports_sva` at
+5.62 GB). The tests changed or added since then ran on the current commit
+with `make run-one`, each passing: the CI variants `top_reset_traffic_ci`
+and `top_errors_ci` (now shorter) and the full `top_reset_traffic` and
+`top_errors` (their logs unchanged), the `layout` and `model` benches, and
+the new full-list tests `top_digest_head` and `top_spec_timing`.
 
 ## Layout
 
@@ -244,7 +227,11 @@ searches all of them and a flip changes only how the ternary key is built
 and whether the table is searched (specification, Flips). Adding a banked
 region touches the ternary block, the stage registers, the model, the tests
 and the stage's synthesis and layout, and needs a full regression after it.
-@REGRESS_STATUS@
+Apart from that feature, every target has run on the current RTL: the full
+`make regress` (141 of 141 passed), `make lint elab test coverage formal
+mutants` from a clean clone, and `make synth` and `make pnr` from another
+(see Measured results). No known data corruption or hang remains open, and
+no test is listed as failing.
 
 Targets not met:
 @TARGETS@
