@@ -419,3 +419,17 @@ failing case, its severity, the fix, and the test or run that covers it.
        exactly) and ``top_clear_lost`` (pairs of read-and-clears with both
        idle clocks claimed, passing before and after the change), both in
        the full list only.
+   * - D-13
+     - Found against the requirements. A flip retargets a whole exact or
+       keyless table, but the 256 ternary entries of a stage have no banked
+       region and every lookup searches all of them, so a flip cannot move a
+       stage from one ternary table to another.
+     - missing feature
+     - Open. The fix planned is a banked register that gives the entries a
+       lookup searches, decoded per bank into a registered entry mask that
+       meets the entry's valid bit at the compare, so the compare and encoder
+       paths keep their depth. It is not in the design yet.
+     - None yet: a flip between two ternary tables in disjoint regions of one
+       stage under back-to-back traffic, every packet checked against the
+       model, is the test the fix needs, with the stage's synthesis, layout
+       and a full regression after it.
