@@ -283,6 +283,44 @@ model's count. Programs are loaded through AXI4-Lite only.
        table, a disabled stage and stages named by no next-table value. The
        ``bank`` field of every packet of the test must equal the banks left
        by the flips whose slot clock came before its accept clock
+   * - ``top_spec_rules``
+     - the clock rules of the header port, the commands, the errors and
+       reset, checked at the ports and registers only. A port model written
+       from the rules follows every clock from reset: the credits held, the
+       ingress enable, the slot of each command (*B* + 1, or the first clock
+       that no second pass claims), the idle clock behind a read-and-clear,
+       a second pass at *a* + 20 for every deep header that the model's parse
+       takes past eight transitions, and the clocks from the check clock to
+       the response of a change of parse depth. ``o_hdr_ready`` must equal
+       the model in every clock, and ``o_irq`` must equal
+       ``ERR_STATUS & IRQ_EN`` of the model's error bits, which rise in the
+       clocks of the error table. Every read of a global register is compared
+       with the value that the rules give in its address clock (``STATUS``
+       without ``idle``, ``ERR_STATUS`` without ``digest_drop``, the error
+       counters, ``CREDITS``, ``CMD``, ``CMD_ADDR`` and ``CMD_STATUS``), and
+       every global write response with its predicted clock, held writes
+       included. Accesses aimed at single clocks read ``CMD_STATUS.busy`` at
+       *B*, *S* and *S* + 1 of writes and at *S* + *L* - 8 to *S* + *L* - 6
+       of reads, with the ingress enabled, disabled and without credits, the
+       staging registers at *S* + *L* - 7 and *S* + *L* - 6 and behind a
+       held staging write, each error bit in its raise clock and the clock
+       before, a clear in a raise clock, two ``bad_access`` answers in one
+       clock, reads in the check clock of a write, and the reset values of
+       the global registers and of a sample of ring registers during
+       initialization, with a staging write held through it and
+       ``init_done`` read at *R* + 8,192 and *R* + 8,194. The first packets
+       after reset carry timestamps that wrap, fall back, or lead by exactly
+       2\ :sup:`47` and by one less, with a bad header among them, and two
+       emit entries put W62 and H94 behind every header, which must hold the
+       meter time of the rule. Eight bad commands must leave ``CMD`` and
+       ``CMD_STATUS.unclaimed`` unchanged, two flips with the table, stage and
+       ``CMD_ADDR[15:12]`` fields all ones must flip stage 11 alone, and two
+       credits returned at 4,095 in the clock of an accept must leave the
+       count at 4,095 and raise nothing, while the credit that each packet's
+       return brings next is dropped. The test fails when a case is not
+       reached (each cause of ``o_hdr_ready`` low, slots and idle clocks moved
+       by a second pass, held writes, dropped credits, bad headers in deep
+       mode)
 
 Every stateful top-level test ends by comparing all SALU, counter and meter
 rows of every stage through the RAM models with the model, and by reading the
@@ -391,8 +429,8 @@ change to the RTL of a stage or the parser.
 
 ``top_write_order``, ``top_control_status``, ``top_ring_free_order``,
 ``top_digest_drops``, ``top_digest_head``, ``top_reentry``,
-``top_reentry_clear``, ``top_clear_lost`` and ``top_spec_timing`` are in the
-full list only. Each takes 55 to 140 s of processor time, of which the
+``top_reentry_clear``, ``top_clear_lost``, ``top_spec_timing`` and
+``top_spec_rules`` are in the full list only. Each takes 55 to 140 s of processor time, of which the
 initialization alone is about 55 s, so they are kept out of the CI list.
 
 A CI-length variant is the same test and seed with less traffic or fewer

@@ -88,6 +88,7 @@ TEST.top_reentry_clear := $(TOP_FILES) tb 66 -initreg random:66 +TEST=reentry_cl
 TEST.top_clear_lost := $(TOP_FILES) tb 67 -initreg random:67 +TEST=clear_lost +seed=67
 TEST.top_table_meet := $(TOP_FILES) tb 1 -initreg random:1 +TEST=table_meet +seed=1 +max_cycles=32000
 TEST.top_spec_timing := $(TOP_FILES) tb 71 -initreg random:71 +TEST=spec_timing +seed=71
+TEST.top_spec_rules := $(TOP_FILES) tb 72 -initreg random:72 +TEST=spec_rules +seed=72
 
 # the formal checkers of dv/sva bound into the whole top, for every test above
 TOP_SVA_FILES := dv/tb/top_sva_tb.f

@@ -670,6 +670,7 @@ module pzl_test
   `include "pzl_test_clear_lost.svh"
   `include "pzl_test_table_meet.svh"
   `include "pzl_test_spec_timing.svh"
+  `include "pzl_test_spec_rules.svh"
 
   initial begin
     bit found;
@@ -711,6 +712,7 @@ module pzl_test
         if (!found) dispatch_reentry(test_name, found);
         if (!found) dispatch_clear_lost(test_name, found);
         if (!found) dispatch_spec_timing(test_name, found);
+        if (!found) dispatch_spec_rules(test_name, found);
         if (!found) begin
           $error("test: unknown test %s", test_name);
           $finish;
