@@ -94,6 +94,7 @@ longint      sr_last_ar = -1;
 longint      sr_last_accept = -1;
 longint      sr_last_slot = -1;
 longint      sr_last_clear = -1;
+int unsigned sr_next_seq = 0;
 logic [6:0]  sr_status_clear = '0;
 logic [6:0]  sr_count_clear = '0;
 int unsigned sr_setting_hold = 0;
@@ -408,16 +409,6 @@ function automatic void sr_write_response(longint t, logic [1:0] resp);
   endcase
 endfunction
 
-function automatic hdr_in_t sr_port_header();
-  hdr_in_t h;
-  h.data = tb.hdr_data;
-  h.byte_count = tb.hdr_byte_count;
-  h.port = tb.hdr_port;
-  h.pkt_len = tb.hdr_pkt_len;
-  h.timestamp = tb.hdr_timestamp;
-  return h;
-endfunction
-
 always @(posedge tb.clk) begin
   if (sr_on) begin
     if (!tb.rst_n) begin
@@ -534,25 +525,7 @@ always @(posedge tb.clk) begin
 
       // credits, bad headers and second passes from clock t
       accept = tb.hdr_valid && tb.hdr_ready;
-      if (accept) begin
-        hdr_in_t h;
-        h = sr_port_header();
-        sr_last_accept = t;
-        if (tb.u_sb.model.bad_header(h)) begin
-          sr_bad_hdrs++;
-          if (sr_deep) sr_bad_hdr_deep++;
-          sr_add_raise(t + 3, ERR_BAD_HDR_BIT);
-        end else if (sr_deep && re_second_pass(h)) begin
-          sr_reentries++;
-          sr_add_claim(t + SrReentryOffset, SrCauseReentry);
-        end
-        if (sr_mt_on) begin
-          if (!sr_mt_set || (h.timestamp - sr_mt_held) < 48'h8000_0000_0000)
-            sr_mt_held = h.timestamp;
-          sr_mt_set = 1'b1;
-          sr_mt_q.push_back(sr_mt_held);
-        end
-      end
+      if (accept) sr_last_accept = t;
       begin
         int n;
         n = int'(sr_credits) + int'(tb.tm_credit) - int'(accept);
@@ -581,6 +554,34 @@ always @(posedge tb.clk) begin
           sr_mt_bad++;
           sr_fail($sformatf("packet out in clock %0d carries meter time %012h, rule gives %012h",
                             t, carried, rule));
+        end
+      end
+    end
+  end
+end
+
+// Accepted headers are taken from the source's own record between edges, because the
+// source drives its next header at the edge that accepts one.
+always @(negedge tb.clk) begin
+  if (sr_on && tb.rst_n) begin
+    foreach (tb.u_src.accepted_q[i]) begin
+      if (tb.u_src.accepted_q[i].seq >= sr_next_seq) begin
+        accepted_t a;
+        a = tb.u_src.accepted_q[i];
+        sr_next_seq = a.seq + 1;
+        if (tb.u_sb.model.bad_header(a.hdr)) begin
+          sr_bad_hdrs++;
+          if (sr_deep) sr_bad_hdr_deep++;
+          sr_add_raise(a.cycle + 3, ERR_BAD_HDR_BIT);
+        end else if (sr_deep && re_second_pass(a.hdr)) begin
+          sr_reentries++;
+          sr_add_claim(a.cycle + SrReentryOffset, SrCauseReentry);
+        end
+        if (sr_mt_on) begin
+          if (!sr_mt_set || (a.hdr.timestamp - sr_mt_held) < 48'h8000_0000_0000)
+            sr_mt_held = a.hdr.timestamp;
+          sr_mt_set = 1'b1;
+          sr_mt_q.push_back(sr_mt_held);
         end
       end
     end
