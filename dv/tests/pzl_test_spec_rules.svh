@@ -1079,6 +1079,27 @@ task automatic sr_credit_full();
               "%0d credits returned at 4,095 with a header accepted", sr_full_accepts - accepts_before));
 endtask
 
+// a second reset: init_done in clock R + 8,193 itself, and a command held through initialization
+task automatic sr_second_reset();
+  /*verilator no_inline_task*/
+  logic [31:0] value;
+  tb.block_reset(8);
+  @(negedge tb.clk);
+  sr_write_at(sr_global(REG_CMD), (32'(SrStage) << CMD_STAGE_LSB) |
+                                  (32'(TBL_ACTION_DATA) << CMD_TABLE_LSB) | 32'(OP_WRITE),
+              sr_r + 3);
+  sr_read_at(sr_global(REG_CMD_STATUS), sr_r + 100, value);
+  sr_read_at(sr_global(REG_STATUS), sr_r + SrInitClocks - 2, value);
+  sr_read_at(sr_global(REG_STATUS), sr_r + SrInitClocks, value);
+  sr_read_at(sr_global(REG_CMD_STATUS), sr_r + SrInitClocks + 2, value);
+  sr_read_at(sr_global(REG_CMD_STATUS), sr_r + SrInitClocks + 4, value);
+  sr_wait_writes();
+  expect_that(sr_last_slot == sr_r + SrInitClocks + 2, $sformatf(
+              "command held through initialization entered in clock R+%0d", sr_last_slot - sr_r));
+  for (int i = 0; i < STAGING_WORDS; i++) tb.u_drv.staging_known[i] = 1'b0;
+  repeat (200) @(posedge tb.clk);
+endtask
+
 task automatic test_spec_rules();
   /*verilator no_inline_task*/
   re_parse = new();
@@ -1117,6 +1138,8 @@ task automatic test_spec_rules();
   $display("test: credit full at clock %0d", tb.cycle);
   sr_credit_full();
   drain();
+  $display("test: second reset at clock %0d", tb.cycle);
+  sr_second_reset();
 
   $display("test: %0d clocks compared, o_hdr_ready low for slots %0d, clear idles %0d, second passes %0d, setting changes %0d, no credit %0d; %0d offered clocks with o_hdr_ready high",
            sr_clocks, sr_low[SrCauseSlot], sr_low[SrCauseClearIdle], sr_low[SrCauseReentry],
