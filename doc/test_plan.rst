@@ -308,7 +308,10 @@ model's count. Programs are loaded through AXI4-Lite only.
        clock, reads in the check clock of a write, and the reset values of
        the global registers and of a sample of ring registers during
        initialization, with a staging write held through it and
-       ``init_done`` read at *R* + 8,192 and *R* + 8,194. The first packets
+       ``init_done`` read at *R* + 8,192 and *R* + 8,194. A second reset at
+       the end reads ``init_done`` at *R* + 8,191 and *R* + 8,193, and a
+       ``CMD`` write held through its initialization must enter in
+       *R* + 8,195. The first packets
        after reset carry timestamps that wrap, fall back, or lead by exactly
        2\ :sup:`47` and by one less, with a bad header among them, and two
        emit entries put W62 and H94 behind every header, which must hold the
