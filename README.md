@@ -132,7 +132,8 @@ time on eight cores, 17,272 s of processor time; longest
 with `make run-one`, each passing: the CI variants `top_reset_traffic_ci`
 and `top_errors_ci` (now shorter) and the full `top_reset_traffic` and
 `top_errors` (their logs unchanged), the `layout` and `model` benches, and
-the new full-list tests `top_digest_head` and `top_spec_timing`.
+the new full-list tests `top_digest_head`, `top_spec_timing` and
+`top_spec_rules`.
 
 ## Layout
 
