@@ -106,10 +106,10 @@ load and the time of each target. The tools it calls are described in
 | Layout of every unit, both corners, routed netlist proved equal | every unit | 14 of 14 units meet every figure, from one clean-clone run (see Layout) | `make pnr` |
 | Gate level | every routed unit passes its bench; one top-level test with a netlist, every control output known after reset | 13 routed units pass their benches; `top_l2l3` with the netlist of stages 1 to 11 in stage 2 passes with every control output known (see Layout) | `make gate`, `make gate-top` |
 | Formal proofs | every property proved, bounded depth stated | 11 jobs: the AXI4-Lite slave, digest FIFO, digest stream, ingress, ternary encoder, ternary block (4 entries, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
-| Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,229 of 2,244 lines (99.3 %) and 594 of 601 branches (98.8 %) over the 65 runs of the CI list in Verilator, all passing, and 28 of 28 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). Same figures in the clean-clone CI runs on two and on six cores | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most 2 waived | 98 rows: 91 killed, 6 proved equivalent by eqy (M11, M46, M52, M54, M70, M92), 1 waived (M97, see Known issues); 1,298 s on two cores | `make mutants` (in the two-core `.ci/run`) |
-| Whole CI run (`.ci/run`), 8 cores | 45 minutes | not measured in full with coverage. On six cores (`taskset -c 2-7`) beside the two-core run below, from a clean clone: lint 124 s, elab 4 s, test 490 s (65 passed), coverage 1,587 s (65 passed, the figures of the coverage row), formal 87 s (11 of 11 proved), 2,292 s through formal; its mutant step was stopped when the machine's shared disk filled, so it gives no figure. The last full run on eight cores, before coverage joined, took 1,142 s with mutants at 383 s | `.ci/run` under `taskset -c 2-7` |
-| Whole CI run limited to 2 cores | 105 minutes | **107 minutes** (6,438 s) from a clean clone under `taskset -c 0,1`, all targets passing, with other runs on the remaining six cores throughout (a partial regression, then the six-core run below): lint 186 s, elab 6 s, test 1,547 s (65 passed), coverage 3,170 s, formal 231 s (11 of 11 proved), mutants 1,298 s | `.ci/run` under `taskset -c 0,1` |
+| Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,229 of 2,244 lines (99.3 %) and 594 of 601 branches (98.8 %) over the 65 runs of the CI list in Verilator (all but its checker-bound copy), all passing, and 28 of 28 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). Same figures in the clean-clone two-core CI run of commit 37cd80c | `make coverage` |
+| Mutants | every row killed or proved equivalent, at most 2 waived | 98 rows: 91 killed, 6 proved equivalent by eqy (M11, M46, M52, M54, M70, M92), 1 waived (M97, see Known issues); 1,270 s on two cores | `make mutants` (in the two-core `.ci/run`) |
+| Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | @CI8@ | `.ci/run` |
+| Whole CI run limited to 2 cores | 105 minutes | 92 minutes (5,538 s) from a clean clone of commit 37cd80c under `taskset -c 0,1`, all targets passing: lint 145 s, elab 4 s, test 1,412 s (66 passed), coverage 2,500 s (65 passed), formal 207 s (11 of 11 proved), mutants 1,270 s (91 killed, 6 proved, 1 waived). Other work ran on the remaining six cores, kept off these two | `.ci/run` under `taskset -c 0,1` |
 
 The synthesis rows come from one `make synth` in a clean clone (exit status
 0, 2,881 s, interrupted once during the stage-0 step and resumed in the
