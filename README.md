@@ -108,7 +108,7 @@ load and the time of each target. The tools it calls are described in
 | Formal proofs | every property proved, bounded depth stated | 11 jobs: the AXI4-Lite slave, digest FIFO, digest stream, ingress, ternary encoder, ternary block (4 entries, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
 | Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,229 of 2,244 lines (99.3 %) and 594 of 601 branches (98.8 %) over the 65 runs of the CI list in Verilator (all but its checker-bound copy), all passing, and 28 of 28 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). Same figures in the clean-clone two-core CI run of commit 37cd80c | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 98 rows: 91 killed, 6 proved equivalent by eqy (M11, M46, M52, M54, M70, M92), 1 waived (M97, see Known issues); 1,270 s on two cores | `make mutants` (in the two-core `.ci/run`) |
-| Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | @CI8@ | `.ci/run` |
+| Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | 33 minutes (1,960 s) from a clean clone of commit abc5ef1, all targets passing: lint 139 s, elab 3 s, test 340 s (66 passed), coverage 952 s (65 passed, the figures of the coverage row), formal 94 s (11 of 11 proved), mutants 432 s (91 killed, 6 proved, 1 waived). The machine was otherwise idle but for the last seconds of an earlier run at the start | `.ci/run` |
 | Whole CI run limited to 2 cores | 105 minutes | 92 minutes (5,538 s) from a clean clone of commit 37cd80c under `taskset -c 0,1`, all targets passing: lint 145 s, elab 4 s, test 1,412 s (66 passed), coverage 2,500 s (65 passed), formal 207 s (11 of 11 proved), mutants 1,270 s (91 killed, 6 proved, 1 waived). Other work ran on the remaining six cores, kept off these two | `.ci/run` under `taskset -c 0,1` |
 
 The synthesis rows come from one `make synth` in a clean clone (exit status
@@ -235,7 +235,9 @@ mutants` from a clean clone, and `make synth` and `make pnr` from another
 no test is listed as failing.
 
 Targets not met:
-@TARGETS@
+- The requirements aim the CI run at half an hour. On eight cores it takes
+  33 minutes (1,960 s), within the project's budget of 45 minutes for this
+  machine and of 105 minutes on two cores (92 minutes), but past the aim.
 
 Checks that are partial:
 - The ternary block is proved at 4 entries and the parser at 2 engines and
