@@ -9,10 +9,6 @@ header and a 512-bit metadata word to the traffic manager (TM). Learn and
 digest records leave on an AXI4-Stream port. Software programs the block
 through one AXI4-Lite slave.
 
-This document describes the block before release 1.0. It lacks one feature
-that its requirements ask for: a flip cannot retarget a whole ternary table
-(see `Flips`_).
-
 The block has one clock, ``i_clk`` (360 MHz), and one synchronous reset,
 ``i_rst_n``, asserted low. Every port is sampled and driven on the rising
 edge of ``i_clk``. Timings count clocks: a handshake in clock *t* has both
@@ -547,6 +543,20 @@ the table is chained: it has 128 entries, and chained entry *p* matches only
 when entry 2\ *p* matches the low half and entry 2\ *p* + 1 matches the high
 half. One half matching alone is no match. The lowest matching *p* wins, and
 its action fields are those of entry 2\ *p*.
+
+A lookup compares only the entries inside the *region* of the bank that the
+packet carries through the stage, set by ``TERN_RANGE`` of that bank. The
+region is counted in entries for an unchained table and in chained entries
+(pairs) for a chained one, whether the table is chained being decided by
+``TERN_KEY.len`` of the same bank. With a count *n* of 0 the region is the
+whole table, 256 entries or 128 pairs, and ``first`` is ignored. Otherwise it
+is units ``first`` to ``first`` + *n* - 1. A region that runs past the last
+entry (or the last pair) is cut there, and ``TERN_RANGE.clipped`` reads 1
+while it does. A chained region covers both entries of each pair in it, so
+no region splits a pair. An entry outside the region never hits, however it
+matches, and the lowest matching index inside the region wins. After reset
+both banks have a count of 0, so a program that never writes ``TERN_RANGE``
+searches the whole table.
 
 Result
 ------
@@ -1480,7 +1490,7 @@ write the new shadow bank immediately after issuing the flip. After a flip the
 shadow bank holds the previous configuration.
 
 A flip swaps the banked registers of each stage in its mask: ``TABLE_CTRL``,
-the key and hash settings, ``NEXT_TABLE``, ``MISS_ACTION``,
+the key and hash settings, the ternary region, ``NEXT_TABLE``, ``MISS_ACTION``,
 ``MISS_RESOURCE``, the gateway, the action map and the SALU instructions.
 Lookups also read the stash of the packet's bank. The way rows, action data,
 instructions, ternary entries, register arrays, counters and meters have one
@@ -1489,10 +1499,14 @@ when the two banks use disjoint row ranges of the ways (``WAY0_ROWS`` and
 ``WAY1_ROWS``), each with the stash of its own bank, and a keyless table
 through ``MISS_ACTION`` and ``MISS_RESOURCE``, provided that the action data,
 instructions and resource indices of the new table lie where the old table
-does not reach. A flip cannot retarget a ternary table. Its 256 entries have
-no base register and every lookup searches all of them, so a flip changes only
-how the ternary key is built and whether the table is searched. A ternary
-table is changed by entry writes, in stream order.
+does not reach. A ternary table is retargeted in the same way when the two
+banks' regions (``TERN_RANGE``) hold disjoint entries. Entry writes keep their
+place in the stream whether or not the entry lies in the active region, so
+software fills the shadow region under traffic and then flips. Every packet
+compares the region, key and chaining of one bank, and reads the action
+fields of an entry of that region, so it sees the whole old or the whole new
+table. This holds for a chained table too, whose halves are compared only as
+pairs of its own region.
 
 A ring read of a banked register or of ``STAGE_STATUS`` of a stage in the mask
 returns the old shadow bank and active bank when its AR handshake comes before
@@ -1630,6 +1644,12 @@ Stage registers (offsets below ``0x800`` are banked):
      - ``TERN_KEY``
      - RW
      - [5:0] ternary key length in bytes
+   * - 0x028
+     - ``TERN_RANGE``
+     - RW
+     - [7:0] first entry or pair, [15:8] count (0 for the whole table),
+       [16] clipped (read only, 1 when the region runs past the last entry
+       or pair)
    * - 0x040 to 0x07C
      - ``EXACT_KEY_SEL[0..15]``
      - RW
@@ -1967,7 +1987,12 @@ Requests that meet
      - Stream order, never stalled.
    * - A ternary entry write and lookups of that entry
      - Stream order, the whole entry: packets ahead see the old entry, packets
-       behind it the new one, both halves of a chained entry alike.
+       behind it the new one, both halves of a chained entry alike, whether
+       or not the entry is inside the active region.
+   * - A flip and lookups of a ternary table whose banks have disjoint
+       regions
+     - Packets ahead of the marker search the old region with the old key
+       and chaining, packets behind it the new ones.
    * - A VLIW slot, a SALU output and a meter color to one container
      - The meter color is kept over a SALU 1 output, a SALU 1 output over
        a SALU 0 output, and a SALU 0 output over the VLIW slot.

@@ -159,6 +159,7 @@
 #define PZL_WAY0_ROWS 0x01Cu
 #define PZL_WAY1_ROWS 0x020u
 #define PZL_TERN_KEY 0x024u
+#define PZL_TERN_RANGE 0x028u
 #define PZL_EXACT_KEY_SEL(j) (0x040u + 4u * (uint32_t)(j))
 #define PZL_TERN_KEY_SEL(j) (0x080u + 4u * (uint32_t)(j))
 #define PZL_GW_CTRL 0x140u
@@ -182,6 +183,8 @@
 #define PZL_MISS_ACTION_WORD(action, ad_addr) (((uint32_t)(action) & 0x1Fu) | (((uint32_t)(ad_addr) & 0xFFFu) << 8))
 #define PZL_MISS_RESOURCE_MASK 0x3FFFu
 #define PZL_WAY_ROWS_WORD(mask, base) (((uint32_t)(mask) & 0x7FFu) | (((uint32_t)(base) & 0x7FFu) << 16))
+#define PZL_TERN_RANGE_WORD(first, count) (((uint32_t)(first) & 0xFFu) | (((uint32_t)(count) & 0xFFu) << 8))
+#define PZL_TERN_RANGE_CLIPPED (1u << 16)
 #define PZL_STAGE_STATUS_ACTIVE_BANK (1u << 0)
 
 #define PZL_MATCH_EXACT 0u

@@ -103,6 +103,7 @@ package pzl_cfg_pkg;
   localparam logic [11:0] SREG_WAY0_ROWS = 12'h01C;
   localparam logic [11:0] SREG_WAY1_ROWS = 12'h020;
   localparam logic [11:0] SREG_TERN_KEY = 12'h024;
+  localparam logic [11:0] SREG_TERN_RANGE = 12'h028;
   localparam logic [11:0] SREG_EXACT_KEY_SEL = 12'h040;
   localparam logic [11:0] SREG_TERN_KEY_SEL = 12'h080;
   localparam logic [11:0] SREG_GW_CTRL = 12'h140;
@@ -163,6 +164,18 @@ package pzl_cfg_pkg;
   localparam int unsigned TERN_KEY_W = TERN_KEY_BYTES * 8;
   localparam int unsigned TERN_HALF_BYTES = TERN_W / 8;
   localparam int unsigned TERN_KEY_LEN_W = 6;
+
+  // ternary region of a bank, in entries or in chained pairs; a count of 0 is the whole table
+  localparam int unsigned TERN_RANGE_W = 8;
+  localparam int unsigned TERN_RANGE_FIRST_LSB = 0;
+  localparam int unsigned TERN_RANGE_COUNT_LSB = 8;
+  localparam int unsigned TERN_RANGE_CLIPPED_BIT = 16;
+
+  typedef struct packed {
+    logic                    chained;
+    logic [TERN_RANGE_W-1:0] first;
+    logic [TERN_RANGE_W-1:0] count;
+  } tern_region_t;
 
   // action fields of a ternary entry, read by the winning index at result select
   typedef struct packed {
@@ -230,7 +243,7 @@ package pzl_cfg_pkg;
     gw_cmp_t [GW_CMPS-1:0]               cmp;
   } gw_cfg_t;
 
-  // stateful units chosen by the action
+  // stateful limit chosen by the action
   localparam int unsigned NUM_SALU = 2;
   localparam int unsigned SALU_INSTRS = 4;
   localparam int unsigned SALU_ROWS = 4096;
@@ -358,11 +371,27 @@ package pzl_cfg_pkg;
     logic [EXACT_ROW_W-1:0]          row_base1;
     logic [EXACT_KEY_BYTES-1:0][PHV_BYTE_IDX_W-1:0] key_sel;
     logic [TERN_KEY_LEN_W-1:0]                      tern_len;
+    logic [TERN_RANGE_W-1:0]                        tern_first;
+    logic [TERN_RANGE_W-1:0]                        tern_count;
     logic [TERN_KEY_BYTES-1:0][PHV_BYTE_IDX_W-1:0]  tern_sel;
     gw_cfg_t                                        gw;
     action_map_t [NUM_ACTIONS-1:0]                  action_map;
     salu_instr_t [NUM_SALU-1:0][SALU_INSTRS-1:0]    salu;
   } stage_cfg_t;
+
+  function automatic tern_region_t tern_region_of(input logic [TERN_KEY_LEN_W-1:0] len,
+                                                  input logic [TERN_RANGE_W-1:0] first,
+                                                  input logic [TERN_RANGE_W-1:0] count);
+    return '{chained: 32'(len) > TERN_HALF_BYTES, first: first, count: count};
+  endfunction
+
+  // the region runs past the last entry or pair and is cut there
+  function automatic logic tern_clipped(input tern_region_t region);
+    logic [TERN_RANGE_W:0] limit;
+    limit = region.chained ? (TERN_RANGE_W + 1)'(TERN_PAIRS) : (TERN_RANGE_W + 1)'(TERN_ENTRIES);
+    return (region.count != '0) &&
+        (({1'b0, region.first} + {1'b0, region.count}) > limit);
+  endfunction
 
   // action data and instructions
   localparam int unsigned AD_ROWS = 4096;

@@ -78,6 +78,12 @@ module pzl_stage
   assign cfg_m4 = bank_cfg(tag_r[POS_CMP].bank, cfg0, cfg1);
   assign cfg_m5 = bank_cfg(tag_r[POS_SEL].bank, cfg0, cfg1);
 
+  // ternary regions of both banks
+  tern_region_t [1:0] tern_region;
+
+  assign tern_region[0] = tern_region_of(cfg0.tern_len, cfg0.tern_first, cfg0.tern_count);
+  assign tern_region[1] = tern_region_of(cfg1.tern_len, cfg1.tern_first, cfg1.tern_count);
+
   // entry taps and control-slot decode
   pzl_stage_decode u_decode (
       .i_clk   (i_clk),
@@ -116,6 +122,7 @@ module pzl_stage
       .i_sel_tag     (tag_r[POS_SEL]),
       .i_sel_next    (body_r[POS_SEL].next_table),
       .i_sel_cfg     (cfg_m5),
+      .i_tern_region (tern_region),
       .i_prev_next_d6(i_prev.next_d6),
       .i_prev_next_d8(i_prev.next_d8),
       .o_way_rdata   (way_rdata),

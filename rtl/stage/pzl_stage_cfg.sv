@@ -121,6 +121,14 @@ module pzl_stage_cfg
         banked_rdata[TERN_KEY_LEN_W-1:0] = shadow.tern_len;
         shadow_nxt.tern_len              = i_ring.data[TERN_KEY_LEN_W-1:0];
       end
+      SREG_TERN_RANGE: begin
+        banked_rdata[TERN_RANGE_FIRST_LSB+:TERN_RANGE_W] = shadow.tern_first;
+        banked_rdata[TERN_RANGE_COUNT_LSB+:TERN_RANGE_W] = shadow.tern_count;
+        banked_rdata[TERN_RANGE_CLIPPED_BIT] =
+            tern_clipped(tern_region_of(shadow.tern_len, shadow.tern_first, shadow.tern_count));
+        shadow_nxt.tern_first = i_ring.data[TERN_RANGE_FIRST_LSB+:TERN_RANGE_W];
+        shadow_nxt.tern_count = i_ring.data[TERN_RANGE_COUNT_LSB+:TERN_RANGE_W];
+      end
       SREG_GW_CTRL: begin
         banked_rdata[0]         = shadow.gw.enable;
         banked_rdata[7:4]       = shadow.gw.skip_next;

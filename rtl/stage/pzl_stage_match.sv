@@ -4,33 +4,34 @@ module pzl_stage_match
   import pzl_cfg_pkg::*;
   import pzl_stage_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic        [       STAGE_IDX_W-1:0] i_stage_id,
-    input  dependency_e                          i_dep,
-    input  phv_t                                 i_entry_phv,
-    input  slot_kind_e                           i_sel_kind,
-    input  logic        [                   3:0] i_sel_next,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic         [       STAGE_IDX_W-1:0] i_stage_id,
+    input  dependency_e                           i_dep,
+    input  phv_t                                  i_entry_phv,
+    input  slot_kind_e                            i_sel_kind,
+    input  logic         [                   3:0] i_sel_next,
     // every position reads only its own fields of the tag, the slot and the bank
     /* verilator lint_off UNUSEDSIGNAL */
-    input  stage_cfg_t                           i_entry_cfg,
-    input  tag_t                                 i_hash_tag,
-    input  body_t                                i_hash_body,
-    input  stage_cfg_t                           i_hash_cfg,
-    input  tag_t                                 i_cmp_tag,
-    input  body_t                                i_cmp_body,
-    input  tag_t                                 i_sel_tag,
-    input  stage_cfg_t                           i_sel_cfg,
+    input  stage_cfg_t                            i_entry_cfg,
+    input  tag_t                                  i_hash_tag,
+    input  body_t                                 i_hash_body,
+    input  stage_cfg_t                            i_hash_cfg,
+    input  tag_t                                  i_cmp_tag,
+    input  body_t                                 i_cmp_body,
+    input  tag_t                                  i_sel_tag,
+    input  stage_cfg_t                            i_sel_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [                   3:0] i_prev_next_d6,
-    input  logic        [                   3:0] i_prev_next_d8,
-    output logic        [       EXACT_RAM_W-1:0] o_way_rdata,
-    output logic        [     EXACT_ENTRY_W-1:0] o_stash_rdata,
-    output logic        [$bits(tern_pair_t)-1:0] o_tern_rdata,
-    output result_t                              o_result,
-    output logic                                 o_run,
-    output logic        [                   3:0] o_next_table,
-    output logic                                 o_gw_bit
+    input  tern_region_t [                   1:0] i_tern_region,
+    input  logic         [                   3:0] i_prev_next_d6,
+    input  logic         [                   3:0] i_prev_next_d8,
+    output logic         [       EXACT_RAM_W-1:0] o_way_rdata,
+    output logic         [     EXACT_ENTRY_W-1:0] o_stash_rdata,
+    output logic         [$bits(tern_pair_t)-1:0] o_tern_rdata,
+    output result_t                               o_result,
+    output logic                                  o_run,
+    output logic         [                   3:0] o_next_table,
+    output logic                                  o_gw_bit
 );
 
   localparam int unsigned STASH_IDX_W = $clog2(STASH_ENTRIES) + 1;
@@ -176,6 +177,7 @@ module pzl_stage_match
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_look      (i_hash_tag.tern_look),
+      .i_bank      (i_hash_tag.bank),
       .i_chained   (i_hash_tag.chained),
       .i_key       (tern_key_m2),
       .i_ctrl      (i_hash_tag.tern),
@@ -187,6 +189,7 @@ module pzl_stage_match
       .i_ctrl_wdata(i_hash_body.phv.data[TERN_DATA_W-1:0]),
       .i_init      (i_hash_tag.init_tern),
       .i_init_row  (i_hash_body.ctrl.addr[TERN_IDX_W-1:0]),
+      .i_region    (i_tern_region),
       .o_hit       (tern_hit),
       .o_act       (tern_act),
       .o_ctrl_rdata(o_tern_rdata)

@@ -8,6 +8,7 @@ module pzl_ternary
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic                                  i_look,
+    input  logic                                  i_bank,
     input  logic                                  i_chained,
     input  logic         [        TERN_KEY_W-1:0] i_key,
     input  logic                                  i_ctrl,
@@ -19,6 +20,7 @@ module pzl_ternary
     input  logic         [$bits(tern_pair_t)-1:0] i_ctrl_wdata,
     input  logic                                  i_init,
     input  logic         [        TERN_IDX_W-1:0] i_init_row,
+    input  tern_region_t [                   1:0] i_region,
     output logic                                  o_hit,
     output tern_action_t                          o_act,
     output logic         [$bits(tern_pair_t)-1:0] o_ctrl_rdata
@@ -188,17 +190,52 @@ module pzl_ternary
       .o_read_valid (odd_read_valid)
   );
 
+  // entries inside each bank's region, registered so that the compare clock only gates
+  //
+  // The mask trails a write of its bank's range or key length by one clock. Ring writes
+  // reach the shadow bank only, and a flip marker needs far longer than that to reach the
+  // compare clock, so a lookup always sees the mask of its bank's current settings.
+  function automatic logic [ENTRIES-1:0] region_mask(input tern_region_t region);
+    logic [ENTRIES-1:0]    mask;
+    logic [TERN_RANGE_W:0] first;
+    logic [TERN_RANGE_W:0] last;
+    first = {1'b0, region.first};
+    last  = first + {1'b0, region.count};
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic [TERN_RANGE_W:0] unit;
+      unit    = region.chained ? (TERN_RANGE_W + 1)'(i / 2) : (TERN_RANGE_W + 1)'(i);
+      mask[i] = (region.count == '0) || ((unit >= first) && (unit < last));
+    end
+    return mask;
+  endfunction
+
+  logic [1:0][ENTRIES-1:0] region_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      region_r <= '1;
+    end else begin
+      region_r[0] <= region_mask(i_region[0]);
+      region_r[1] <= region_mask(i_region[1]);
+    end
+  end
+
   // part matches registered, then the match vector, a chained pair at its even index
   logic [  PAIRS-1:0][TERN_PARTS-1:0] even_match_r;
   logic [  PAIRS-1:0][TERN_PARTS-1:0] odd_match_r;
   logic                               chained_r;
+  logic                               bank_r;
+  logic [ENTRIES-1:0]                 region_m3;
   logic [ENTRIES-1:0]                 match_m3;
 
   always_ff @(posedge i_clk) begin
     even_match_r <= even_match;
     odd_match_r  <= odd_match;
     chained_r    <= i_chained;
+    bank_r       <= i_bank;
   end
+
+  assign region_m3 = bank_r ? region_r[1] : region_r[0];
 
   always_comb begin
     for (int p = 0; p < PAIRS; p++) begin
@@ -206,8 +243,8 @@ module pzl_ternary
       logic odd_all;
       even_all        = &even_match_r[p];
       odd_all         = &odd_match_r[p];
-      match_m3[2*p]   = chained_r ? (even_all && odd_all) : even_all;
-      match_m3[2*p+1] = !chained_r && odd_all;
+      match_m3[2*p]   = region_m3[2*p] && (chained_r ? (even_all && odd_all) : even_all);
+      match_m3[2*p+1] = region_m3[2*p+1] && !chained_r && odd_all;
     end
   end
 
@@ -406,6 +443,16 @@ module pzl_ternary
       {i_chained, i_key}
   ))
   else $error("pzl_ternary: lookup with an unknown key");
+  a_region_chained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_look |-> (i_chained == i_region[i_bank].chained))
+  else $error("pzl_ternary: lookup chained unlike its bank's region");
+  a_region_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_look
+  ) |-> (region_m3 == region_mask(
+      i_region[bank_r]
+  )))
+  else $error("pzl_ternary: lookup gated by a stale region mask");
   a_one_ram_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(step_m4.look && step_m4.write))
   else $error("pzl_ternary: lookup and action write from one slot");
