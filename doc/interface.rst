@@ -551,12 +551,20 @@ region is counted in entries for an unchained table and in chained entries
 ``TERN_KEY.len`` of the same bank. With a count *n* of 0 the region is the
 whole table, 256 entries or 128 pairs, and ``first`` is ignored. Otherwise it
 is units ``first`` to ``first`` + *n* - 1. A region that runs past the last
-entry (or the last pair) is cut there, and ``TERN_RANGE.clipped`` reads 1
-while it does. A chained region covers both entries of each pair in it, so
-no region splits a pair. An entry outside the region never hits, however it
-matches, and the lowest matching index inside the region wins. After reset
-both banks have a count of 0, so a program that never writes ``TERN_RANGE``
-searches the whole table.
+entry (or the last pair) is cut there. A chained region that starts at pair
+128 or above is empty, and every lookup of that bank misses the ternary
+table. ``TERN_RANGE.clipped`` is computed when it is read, from ``first``,
+*n* and ``TERN_KEY.len`` of the shadow bank, and reads 1 when *n* is not 0
+and ``first`` + *n* exceeds 256 (unchained) or 128 (chained). Writes to it
+are ignored. A chained region covers both entries of each pair in it, so no
+chained region splits a pair. An entry outside the region never hits,
+however it matches, and the lowest matching index inside the region wins.
+After reset both banks have a count of 0, so a program that never writes
+``TERN_RANGE`` searches the whole table.
+
+An unchained region always holds at least one entry. A bank that must see no
+ternary entry uses match kind exact or keyless, or a region of invalid
+entries.
 
 Result
 ------
@@ -1431,7 +1439,8 @@ A cuckoo move of a resident key K is two ordered writes: first K is written
 into its new place, then its old place is overwritten. Between the two slots
 K is present in both places and every lookup finds it; a duplicate always
 returns the same action fields, so the order of hits decides nothing.
-Software must keep every key in at most one place outside a move, and must
+Outside a move, software must keep every key in at most one place among the
+rows and the stash that one bank's lookup reads, and must
 copy the resource index with the entry so that its state follows the key.
 
 Atomic updates
@@ -1765,7 +1774,9 @@ When the ring is free, that is the check clock of a write (the later of its
 address and data handshakes) or the clock of a read's address handshake. A
 read and a write waiting in the same clock go read first, and an access
 waiting behind another is sent 17 clocks after it. A held write (see `Flips`_)
-is sent once its hold ends. The response of every ring access is first valid
+is sent once its hold ends, in the first clock in which
+``STATUS.flip_pending`` reads 0, and a read whose address handshake comes in
+that clock goes first. The response of every ring access is first valid
 (``o_axil_bvalid`` or ``o_axil_rvalid`` high) exactly 17 clocks after its send
 clock.
 

@@ -243,7 +243,7 @@ package pzl_cfg_pkg;
     gw_cmp_t [GW_CMPS-1:0]               cmp;
   } gw_cfg_t;
 
-  // stateful limit chosen by the action
+  // stateful units chosen by the action
   localparam int unsigned NUM_SALU = 2;
   localparam int unsigned SALU_INSTRS = 4;
   localparam int unsigned SALU_ROWS = 4096;
