@@ -9,6 +9,7 @@ module pzl_ternary_sva
     input logic                                  i_clk,
     input logic                                  i_rst_n,
     input logic                                  i_look,
+    input logic                                  i_bank,
     input logic                                  i_chained,
     input logic         [        TERN_KEY_W-1:0] i_key,
     input logic                                  i_ctrl,
@@ -19,6 +20,7 @@ module pzl_ternary_sva
     input logic         [$bits(tern_pair_t)-1:0] i_ctrl_wdata,
     input logic                                  i_init,
     input logic         [        TERN_IDX_W-1:0] i_init_row,
+    input tern_region_t [                   1:0] i_region,
     input logic                                  o_hit,
     input tern_action_t                          o_act,
     input logic         [             IDX_W-1:0] enc_index,
@@ -137,6 +139,22 @@ module pzl_ternary_sva
     end
   end
 
+  // Is the followed entry inside the region of the lookup's bank? From the rules of the
+  // interface: a count of 0 is the whole table, first ignored; otherwise units first to
+  // first + count - 1, a unit being an entry, or a pair (both its entries) when the
+  // bank's table is chained. Units past the end of the table do not exist, so a region
+  // running past the end is cut there and never wraps.
+  function automatic logic in_region(input logic [IDX_W-1:0] idx, input tern_region_t region);
+    int unsigned unit;
+    unit = region.chained ? 32'(idx) / 2 : 32'(idx);
+    return (region.count == '0) ||
+        ((unit >= 32'(region.first)) && (unit < 32'(region.first) + 32'(region.count)));
+  endfunction
+
+  logic in_reg;
+
+  assign in_reg = in_region(followed, i_region[i_bank]);
+
   // does the followed entry match this lookup
   logic    match;
   fields_t fields;
@@ -154,6 +172,7 @@ module pzl_ternary_sva
 
   logic    [LOOK_LAT-1:0] look_r;
   logic    [LOOK_LAT-1:0] match_r;
+  logic    [LOOK_LAT-1:0] inside_r;
   fields_t [LOOK_LAT-1:0] fields_r;
   logic    [   IDX_W-1:0] winner_r;
 
@@ -164,6 +183,7 @@ module pzl_ternary_sva
       look_r <= {look_r[LOOK_LAT-2:0], i_look};
     end
     match_r  <= {match_r[LOOK_LAT-2:0], match};
+    inside_r <= {inside_r[LOOK_LAT-2:0], in_reg};
     fields_r <= {fields_r[LOOK_LAT-2:0], fields};
     winner_r <= enc_index;
   end
@@ -172,10 +192,30 @@ module pzl_ternary_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) look_r[LOOK_LAT-1] || !o_hit)
   else $error("pzl_ternary_sva: hit without a lookup");
 
+  // a valid matching entry inside the region: a hit at it or at a lower index
   a_tern_lowest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(look_r[LOOK_LAT-1] && match_r[LOOK_LAT-1]) || (o_hit && winner_r <= followed))
-  else $error("pzl_ternary_sva: entry %0d matches, result %0d hit %0d", followed, winner_r, o_hit);
+      !(look_r[LOOK_LAT-1] && match_r[LOOK_LAT-1] && inside_r[LOOK_LAT-1]) ||
+      (o_hit && winner_r <= followed))
+  else
+    $error(
+        "pzl_ternary_sva: entry %0d matches inside the region, result %0d hit %0d",
+        followed,
+        winner_r,
+        o_hit
+    );
+
+  // a miss: no valid entry inside the region matches
+  a_tern_region_miss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(look_r[LOOK_LAT-1] && !o_hit) || !(match_r[LOOK_LAT-1] && inside_r[LOOK_LAT-1]))
+  else $error("pzl_ternary_sva: a miss while entry %0d matches inside the region", followed);
+
+  // no hit outside the region of the lookup's bank
+  a_tern_region_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(look_r[LOOK_LAT-1] && o_hit && winner_r == followed) || inside_r[LOOK_LAT-1])
+  else $error("pzl_ternary_sva: entry %0d hit outside the region of the lookup's bank", followed);
 
   // the winner's action is that of the entry the lookup compared against
   a_tern_winner :
