@@ -35,6 +35,7 @@ module tb
     req_kind_e   kind;
     key_t        key;
     int unsigned len;
+    logic        bank;
     logic        pair;
     int unsigned idx;
     wide_t       wdata;
@@ -50,6 +51,7 @@ module tb
     wide_t        rcare;
     int unsigned  cycle;
     int unsigned  winner;
+    logic         bank;
   } exp_t;
 
   // a key with its length in bytes
@@ -62,6 +64,7 @@ module tb
   logic                          clk;
   logic                          rst_n;
   logic                          look;
+  logic                          bank;
   logic                          chained;
   key_t                          key;
   logic                          ctrl;
@@ -73,6 +76,7 @@ module tb
   wide_t                         ctrl_wdata;
   logic                          init;
   logic         [TERN_IDX_W-1:0] init_row;
+  tern_region_t [           1:0] region;
   logic                          hit_out;
   tern_action_t                  act_out;
   wide_t                         ctrl_rdata;
@@ -83,6 +87,7 @@ module tb
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_look      (look),
+      .i_bank      (bank),
       .i_chained   (chained),
       .i_key       (key),
       .i_ctrl      (ctrl),
@@ -94,6 +99,7 @@ module tb
       .i_ctrl_wdata(ctrl_wdata),
       .i_init      (init),
       .i_init_row  (init_row),
+      .i_region    (region),
       .o_hit       (hit_out),
       .o_act       (act_out),
       .o_ctrl_rdata(ctrl_rdata)
@@ -187,6 +193,23 @@ module tb
   int n_ctrl = 0;
   int unsigned last_ctrl = 0;
 
+  // Region of each bank as driven on i_region, and the clocks of its last change and of
+  // the last lookup of that bank. The block registers each bank's entry mask from
+  // i_region, so the mask trails a change of i_region by one clock: a lookup is gated by
+  // the region of its own clock, which must still stand the clock after. The stage
+  // changes a bank's region (a ring write of TERN_RANGE or TERN_KEY reaches the shadow
+  // bank, which a flip makes active far later) only while no lookup of that bank lies
+  // within 2 clocks of the change, and so does the bench: set_region waits until the
+  // bank's last lookup is more than 2 clocks back, and step holds a lookup of a bank until
+  // that bank's last change is more than 2 clocks back. Lookups of the other bank go on
+  // meanwhile. The model takes the region of the lookup's clock.
+  tern_region_t region_now[2];
+  tern_region_t region_next[2];
+  logic region_pending[2] = '{1'b0, 1'b0};
+  int region_at[2] = '{-100, -100};
+  int last_look[2] = '{-100, -100};
+  int n_region_changes = 0;
+
   // coverage bins, all planned up front
   bit cover_bins[string];
 
@@ -226,21 +249,71 @@ module tb
     return ((x ^ model_value[i]) & model_mask[i]) == '0;
   endfunction
 
-  // lookup in the model; notes what the stimulus reached on the way
-  function automatic void model_look(key_t k, int unsigned len, output logic hit_o,
+  // The region rules of the specification: a count of 0 is the whole table and first is
+  // ignored; otherwise the region is n_units first to first + count - 1, counted in entries
+  // for an unchained table and in pairs for a chained one, and whatever of it lies past
+  // the last entry or pair does not exist (the caller only asks about n_units that exist).
+  function automatic logic unit_inside(int unsigned unit, tern_region_t r);
+    int unsigned lo = r.first;
+    int unsigned count = r.count;
+    if (count == 0) return 1'b1;
+    return (unit >= lo) && (unit < lo + count);
+  endfunction
+
+  function automatic int unsigned units_of(logic chained_table);
+    return chained_table ? PAIRS : ENTRIES;
+  endfunction
+
+  // the region runs past the last unit of its table
+  function automatic logic region_clipped(tern_region_t r);
+    int unsigned lo = r.first;
+    int unsigned count = r.count;
+    return (count != 0) && (lo + count > units_of(r.chained));
+  endfunction
+
+  // does unit u of the lookup's table match, an entry or both entries of a pair
+  function automatic logic unit_matches(int unsigned u, logic chained_key, half_t lo, half_t hi);
+    if (!chained_key) return entry_matches(u, lo);
+    return entry_matches(2 * u, lo) && entry_matches(2 * u + 1, hi);
+  endfunction
+
+  // lookup in the model, among the n_units inside the region of the lookup's bank; notes
+  // what the stimulus reached on the way
+  function automatic void model_look(key_t k, int unsigned len, logic look_bank, output logic hit_o,
                                      output int unsigned winner);
     half_t lo = k[TERN_W-1:0];
     half_t hi = k[TERN_KEY_W-1:TERN_W];
+    tern_region_t r = region_now[look_bank];
+    logic chained_key = len > TERN_HALF_BYTES;
+    int unsigned n_units = units_of(chained_key);
+    int unsigned first = r.first;
+    int unsigned count = r.count;
+    logic whole = count == 0;
+    string pre = chained_key ? "pair_region_" : "region_";
     int unsigned n_match = 0;
+    logic raw_seen = 1'b0;
+    logic raw_lowest_outside = 1'b0;
+    logic half_inside = 1'b0;
     hit_o  = 1'b0;
     winner = 0;
-    if (len <= TERN_HALF_BYTES) begin
+    if (r.chained != chained_key) begin
+      $display("FAIL: bench looked up a %0d-byte key in bank %0d, whose region is %s", len,
+               look_bank, choose(r.chained, "chained", "unchained"));
+      $error("bench sequence");
+      errors++;
+    end
+    if (!chained_key) begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
+        logic in_reg = unit_inside(i, r);
         if (entry_matches(i, lo)) begin
-          if (!hit_o) winner = i;
-          hit_o = 1'b1;
-          n_match++;
-        end else if (!hit_o && value_matches(i, lo)) begin
+          if (!raw_seen && !in_reg) raw_lowest_outside = 1'b1;
+          raw_seen = 1'b1;
+          if (in_reg) begin
+            if (!hit_o) winner = i;
+            hit_o = 1'b1;
+            n_match++;
+          end
+        end else if (!hit_o && in_reg && value_matches(i, lo)) begin
           hit("invalid_entry_skipped");
         end
       end
@@ -250,13 +323,19 @@ module tb
       end
     end else begin
       for (int unsigned p = 0; p < PAIRS; p++) begin
+        logic in_reg = unit_inside(p, r);
         logic lo_ok = entry_matches(2 * p, lo);
         logic hi_ok = entry_matches(2 * p + 1, hi);
         if (lo_ok && hi_ok) begin
-          if (!hit_o) winner = 2 * p;
-          hit_o = 1'b1;
-          n_match++;
-        end else if (!hit_o) begin
+          if (!raw_seen && !in_reg) raw_lowest_outside = 1'b1;
+          raw_seen = 1'b1;
+          if (in_reg) begin
+            if (!hit_o) winner = 2 * p;
+            hit_o = 1'b1;
+            n_match++;
+          end
+        end else if (!hit_o && in_reg) begin
+          if (lo_ok != hi_ok) half_inside = 1'b1;
           if (lo_ok && !value_matches(2 * p + 1, hi)) hit("chained_low_half_only");
           if (hi_ok && !value_matches(2 * p, lo)) hit("chained_high_half_only");
           if (value_matches(2 * p, lo) && value_matches(2 * p + 1, hi)) hit("chained_half_invalid");
@@ -272,7 +351,47 @@ module tb
     if (len == 5 || len == 20 || len == 21 || len == 40) begin
       hit($sformatf("len%0d_%s", len, choose(hit_o, "hit", "miss")));
     end
+
+    // what the region did to this lookup
+    begin
+      int unsigned w = chained_key ? winner / 2 : winner;
+      if (hit_o) hit($sformatf("bank%0d_%s_hit", look_bank, choose(whole, "whole", "region")));
+      if (raw_lowest_outside && hit_o) hit({pre, "lowest_raw_outside_hit"});
+      if (raw_seen && !hit_o) hit({pre, "outside_only_miss"});
+      if (half_inside) hit({pre, "half_inside_", choose(hit_o, "hit", "miss")});
+      if (!whole && hit_o) begin
+        if (first > 0 && unit_matches(first - 1, chained_key, lo, hi))
+          hit({pre, "just_below_skipped"});
+        if (first + count < n_units && unit_matches(first + count, chained_key, lo, hi))
+          hit({pre, "just_above_skipped"});
+        if (first == 0 && w == 0) hit({pre, "first_0_hit"});
+        if (first == n_units - 1 && count == 1 && w == n_units - 1) hit({pre, "last_unit_hit"});
+        if (region_clipped(r) && w == n_units - 1) hit({pre, "clipped_hit"});
+      end
+      if (count == 1) hit({pre, "count_1_", choose(hit_o, "hit", "miss")});
+      if (whole && first != 0 && hit_o && w < first) hit({pre, "whole_first_ignored"});
+      // a region cut at the end must not wrap round to unit 0
+      if (region_clipped(r) && first > 0 && unit_matches(0, chained_key, lo, hi))
+        hit({pre, "clipped_no_wrap"});
+      if (!whole && first >= n_units && raw_seen) hit({pre, "past_end_miss"});
+    end
   endfunction
+
+  // bins of unchained and chained lookups alike, then of chained lookups only
+  string region_bins[11] = '{
+      "lowest_raw_outside_hit",
+      "outside_only_miss",
+      "just_below_skipped",
+      "just_above_skipped",
+      "first_0_hit",
+      "last_unit_hit",
+      "clipped_hit",
+      "count_1_hit",
+      "count_1_miss",
+      "whole_first_ignored",
+      "clipped_no_wrap"
+  };
+  string pair_region_bins[3] = '{"half_inside_hit", "half_inside_miss", "past_end_miss"};
 
   string op_names[6] = '{
       "write_single",
@@ -315,6 +434,17 @@ module tb
     plan("change_to_valid");
     plan("change_winner_to_fallback");
     plan("init_zeroes_action");
+    for (int b = 0; b < 2; b++) begin
+      plan($sformatf("bank%0d_whole_hit", b));
+      plan($sformatf("bank%0d_region_hit", b));
+    end
+    foreach (region_bins[n]) begin
+      plan({"region_", region_bins[n]});
+      plan({"pair_region_", region_bins[n]});
+    end
+    foreach (pair_region_bins[n]) plan({"pair_region_", pair_region_bins[n]});
+    plan("banks_alternate_regions");
+    plan("region_change_beside_other_bank");
   endfunction
 
   function automatic string op_name(req_kind_e k, logic pair);
@@ -401,10 +531,11 @@ module tb
       checks++;
       if (hit_out !== e.hit) begin
         mismatch($sformatf(
-                 "o_hit %b, expected %b (lookup of clock %0d, winner %0d)",
+                 "o_hit %b, expected %b (lookup of clock %0d in bank %0d, winner %0d)",
                  hit_out,
                  e.hit,
                  e.cycle,
+                 e.bank,
                  e.winner
                  ));
       end else if (e.hit && fields_of(act_out) !== e.act) begin
@@ -442,14 +573,38 @@ module tb
       while (cyc - last_ctrl < ctrl_gap) step(idle_req());
       last_ctrl = cyc;
     end
+    // a lookup waits until its bank's region has stood for 2 clocks
+    if (r.kind == REQ_LOOK) begin
+      while (region_pending[r.bank] || (int'(cyc) - region_at[r.bank] <= 2)) step(idle_req());
+    end
     @(negedge clk);
     check_outputs();
     rst_n = 1'b1;
+
+    // a region change asked for by set_region, with no lookup of its bank within 2 clocks
+    for (int b = 0; b < 2; b++) begin
+      if (region_pending[b]) begin
+        if ((int'(cyc) - last_look[b] <= 2) || (r.kind == REQ_LOOK && r.bank == b)) begin
+          $display("FAIL: bench changed the region of bank %0d beside a lookup of it", b);
+          $error("bench sequence");
+          errors++;
+        end
+        if (r.kind == REQ_LOOK && r.bank != b && int'(cyc) - last_look[!b] == 1) begin
+          hit("region_change_beside_other_bank");
+        end
+        region[b] = region_next[b];
+        region_now[b] = region_next[b];
+        region_pending[b] = 1'b0;
+        region_at[b] = cyc;
+        n_region_changes++;
+      end
+    end
 
     // inputs that the request does not use carry noise
     look = 1'b0;
     ctrl = 1'b0;
     init = 1'b0;
+    bank = rand64();
     chained = rand64();
     key = {rand_half(), rand_half()};
     ctrl_pair = rand64();
@@ -468,6 +623,7 @@ module tb
     e.rcare = '0;
     e.cycle = cyc;
     e.winner = 0;
+    e.bank = r.bank;
 
     case (r.kind)
       REQ_LOOK: begin
@@ -480,9 +636,17 @@ module tb
           end
         end
         look = 1'b1;
+        bank = r.bank;
         chained = r.len > TERN_HALF_BYTES;
         key = r.key;
-        model_look(r.key, r.len, e.hit, e.winner);
+        model_look(r.key, r.len, r.bank, e.hit, e.winner);
+        // lookups of both banks, each region its own, in consecutive clocks
+        if (e.hit && int'(cyc) - last_look[!r.bank] == 1 && region_now[0] != region_now[1] &&
+            region_now[0].count != 0 && region_now[1].count != 0 &&
+            exp_ring[(cyc+RING-1)%RING].hit) begin
+          hit("banks_alternate_regions");
+        end
+        last_look[r.bank] = cyc;
         if (e.hit) e.act = model_act[e.winner];
         n_look++;
         if (e.hit) n_hit++;
@@ -511,8 +675,8 @@ module tb
       default: ;
     endcase
     if (trace) begin
-      $display("trace %0d %s idx %0d hit %b winner %0d act %h", cyc, op_name(r.kind, r.pair),
-               r.idx, e.hit, e.winner, e.act);
+      $display("trace %0d %s bank %0d idx %0d hit %b winner %0d act %h", cyc, op_name(
+               r.kind, r.pair), r.bank, r.idx, e.hit, e.winner, e.act);
     end
     exp_ring[cyc%RING] = e;
     cyc++;
@@ -524,18 +688,34 @@ module tb
     r.kind  = REQ_IDLE;
     r.key   = '0;
     r.len   = 0;
+    r.bank  = 1'b0;
     r.pair  = 1'b0;
     r.idx   = 0;
     r.wdata = '0;
     return r;
   endfunction
 
-  function automatic req_t look_req(pool_key_t k);
+  // a lookup in the given bank, whose region must be chained as the key is
+  function automatic req_t look_req_on(pool_key_t k, logic b);
     req_t r = idle_req();
     r.kind = REQ_LOOK;
     r.key  = cut_key(k.key, k.len);
     r.len  = k.len;
+    r.bank = b;
     return r;
+  endfunction
+
+  // a lookup in a bank whose region is chained as the key is; where neither bank's is,
+  // the key is cut or lengthened to suit a bank drawn at random
+  function automatic req_t look_req(pool_key_t k);
+    logic chained_key = k.len > TERN_HALF_BYTES;
+    logic b = rand64();
+    if (region_now[b].chained != chained_key) b = !b;
+    if (region_now[b].chained != chained_key) begin
+      k.len = region_now[b].chained ? TERN_HALF_BYTES + 1 +
+          rand_below(TERN_KEY_BYTES - TERN_HALF_BYTES) : 1 + rand_below(TERN_HALF_BYTES);
+    end
+    return look_req_on(k, b);
   endfunction
 
   function automatic req_t ctrl_req(req_kind_e kind, logic pair, int unsigned idx, wide_t data);
@@ -616,16 +796,102 @@ module tb
     return pool[rand_below((pool_fill<POOL)?pool_fill : POOL)];
   endfunction
 
-  // a lookup from the pool, or a key that matches entry i in its low half
+  // a unit of the region's table, inside the region three times in four
+  function automatic int unsigned region_unit(tern_region_t r);
+    int unsigned n_units = units_of(r.chained);
+    int unsigned lo = r.first;
+    int unsigned hi = lo + r.count;
+    if (hi > n_units) hi = n_units;
+    if (r.count == 0 || lo >= hi || rand_below(4) == 0) return rand_below(n_units);
+    return lo + rand_below(hi - lo);
+  endfunction
+
+  // a lookup from the pool, or a key that matches an entry or pair of a bank's region
   function automatic req_t random_look();
     pool_key_t   k = pool_pick();
-    int unsigned i;
+    int unsigned u;
+    logic        b;
     if (rand_below(3) == 0) begin
-      i = rand_below(ENTRIES);
-      k.len = TERN_HALF_BYTES;
-      k.key = {rand_half(), value_for(model_value[i], model_mask[i])};
+      b = rand64();
+      u = region_unit(region_now[b]);
+      if (region_now[b].chained) begin
+        k.len = TERN_KEY_BYTES;
+        k.key = {
+          value_for(model_value[2*u+1], model_mask[2*u+1]),
+          value_for(model_value[2*u], model_mask[2*u])
+        };
+      end else begin
+        k.len = TERN_HALF_BYTES;
+        k.key = {rand_half(), value_for(model_value[u], model_mask[u])};
+      end
+      return look_req_on(k, b);
     end
     return look_req(k);
+  endfunction
+
+  // a region drawn at random: the whole table, one unit, one cut at the end, long,
+  // starting past the last pair, or short
+  function automatic tern_region_t rand_region(logic chained_reg);
+    tern_region_t r;
+    int unsigned  n_units = units_of(chained_reg);
+    r.chained = chained_reg;
+    r.first   = rand64();
+    r.count   = 0;
+    case (rand_below(
+        8
+    ))
+      0, 1: r.count = 0;
+      2: begin
+        r.first = rand_below(n_units);
+        r.count = 1;
+      end
+      3: begin
+        r.first = n_units - 1 - rand_below(8);
+        r.count = (n_units - r.first) + 1 + rand_below(255 - (n_units - r.first));
+      end
+      4: begin
+        r.first = rand_below(n_units);
+        r.count = 255;
+      end
+      5: begin
+        r.first = chained_reg ? rand_below(256) : 0;
+        r.count = 1 + rand_below(32);
+      end
+      default: begin
+        r.first = rand_below(n_units);
+        r.count = 1 + rand_below(n_units / 4);
+      end
+    endcase
+    return r;
+  endfunction
+
+  // a region with the given chaining, first unit and count
+  function automatic tern_region_t region_of(logic chained_reg, int unsigned first,
+                                             int unsigned count);
+    tern_region_t r;
+    r.chained = chained_reg;
+    r.first   = first;
+    r.count   = count;
+    return r;
+  endfunction
+
+  // change the region of bank b once its last lookup is more than 2 clocks back; the
+  // clocks in between and the clock of the change carry lookups of the other bank when
+  // with_looks is set, else nothing
+  task automatic set_region(logic b, tern_region_t r, logic with_looks = 1'b0);
+    while (int'(cyc) - last_look[b] <= 2) begin
+      step(with_looks ? random_look_on(!b) : idle_req());
+    end
+    region_next[b] = r;
+    region_pending[b] = 1'b1;
+    step(with_looks ? random_look_on(!b) : idle_req());
+  endtask
+
+  // a random lookup in bank b
+  function automatic req_t random_look_on(logic b);
+    req_t r;
+    do r = random_look(); while (r.bank != b);
+    return r;
   endfunction
 
   // phases
@@ -966,14 +1232,244 @@ module tb
     end
   endtask
 
-  // random streams: lookups most clocks, control slots on the entries they hit
+  // region cases: entries written to match a fresh key at chosen n_units, lookups of it
+  function automatic half_t lo_of(pool_key_t k);
+    return k.key[TERN_W-1:0];
+  endfunction
+
+  function automatic half_t hi_of(pool_key_t k);
+    return k.key[TERN_KEY_W-1:TERN_W];
+  endfunction
+
+  // a fresh key for a chained or an unchained table
+  function automatic pool_key_t region_key(logic ch);
+    if (ch) return new_key((rand_below(2) == 0) ? 40 : 21 + rand_below(19));
+    return new_key((rand_below(2) == 0) ? 5 : 20);
+  endfunction
+
+  // write pair p to match k, either half made to miss when lo_ok or hi_ok is clear
+  task automatic put_pair(int unsigned p, pool_key_t k, logic valid, logic lo_ok = 1'b1,
+                          logic hi_ok = 1'b1);
+    half_t m_lo = rand_mask(3 + rand_below(6));
+    half_t m_hi = rand_mask(3 + rand_below(6));
+    half_t v_lo = lo_ok ? value_for(lo_of(k), m_lo) : value_against(lo_of(k), m_lo);
+    half_t v_hi = hi_ok ? value_for(hi_of(k), m_hi) : value_against(hi_of(k), m_hi);
+    step(ctrl_req(REQ_WRITE, 1'b1, p, pair_data(v_lo, m_lo, v_hi, m_hi, rand_act(valid))));
+  endtask
+
+  // write unit u (an entry, or a pair when ch is set) to match k
+  task automatic put_unit(logic ch, int unsigned u, pool_key_t k, logic valid = 1'b1);
+    half_t m;
+    if (ch) begin
+      put_pair(u, k, valid);
+    end else begin
+      m = rand_mask(3 + rand_below(6));
+      step(ctrl_req(REQ_WRITE, 1'b0, u, entry_data(value_for(lo_of(k), m), m, rand_act(valid))));
+    end
+  endtask
+
+  task automatic look_twice(pool_key_t k, logic b);
+    step(look_req_on(k, b));
+    if (rand_below(2) == 0) step(idle_req());
+    step(look_req_on(k, b));
+  endtask
+
+  // The cases of one chaining: first unit 0, the last unit alone, one unit, the whole
+  // table with first ignored, a region cut at the end, matches just outside, and the
+  // lowest unit inside winning over a lower one outside.
+  task automatic region_cases(logic ch);
+    int unsigned n_units = units_of(ch);
+    pool_key_t k;
+    int unsigned f;
+    int unsigned n;
+    int unsigned i;
+    int unsigned j;
+    logic b;
+
+    // first unit 0: unit 0 wins over n - 1 inside and n just above, then n - 1 alone
+    b = rand64();
+    n = 2 + rand_below(6);
+    set_region(b, region_of(ch, 0, n));
+    k = region_key(ch);
+    put_unit(ch, n, k);
+    put_unit(ch, n - 1, k);
+    put_unit(ch, 0, k);
+    look_twice(k, b);
+    put_unit(ch, 0, k, 1'b0);
+    look_twice(k, b);
+
+    // the last unit alone (entry 255, pair 127), the unit below it matching too, then
+    // the unit below alone
+    b = rand64();
+    set_region(b, region_of(ch, n_units - 1, 1));
+    k = region_key(ch);
+    put_unit(ch, n_units - 2, k);
+    put_unit(ch, n_units - 1, k);
+    look_twice(k, b);
+    k = region_key(ch);
+    put_unit(ch, n_units - 2, k);
+    look_twice(k, b);
+
+    // one unit in the middle, its neighbours matching too, then the neighbours alone
+    b = rand64();
+    f = 1 + rand_below(n_units - 2);
+    set_region(b, region_of(ch, f, 1));
+    k = region_key(ch);
+    put_unit(ch, f - 1, k);
+    put_unit(ch, f + 1, k);
+    put_unit(ch, f, k);
+    look_twice(k, b);
+    k = region_key(ch);
+    put_unit(ch, f - 1, k);
+    put_unit(ch, f + 1, k);
+    look_twice(k, b);
+
+    // count 0: the whole table, first ignored
+    b = rand64();
+    f = 128 + rand_below(128);
+    set_region(b, region_of(ch, f, 0));
+    k = region_key(ch);
+    j = rand_below(64);
+    put_unit(ch, n_units - 1, k);
+    put_unit(ch, j, k);
+    look_twice(k, b);
+
+    // a region running past the last unit, cut there: the last unit wins, unit 0 (where
+    // a region that wrapped round would reach) and the unit below first never do
+    for (int rep = 0; rep < 2; rep++) begin
+      b = rand64();
+      f = n_units - 1 - rand_below(8);
+      n = (rep == 0) ? (n_units - f) + 1 + rand_below(20) : 255;
+      set_region(b, region_of(ch, f, n));
+      k = region_key(ch);
+      put_unit(ch, 0, k);
+      put_unit(ch, f - 1, k);
+      put_unit(ch, n_units - 1, k);
+      look_twice(k, b);
+      put_unit(ch, n_units - 1, k, 1'b0);
+      look_twice(k, b);
+    end
+
+    // matches just below first and at first + count never win over a match inside, and
+    // without it the lookup misses
+    b = rand64();
+    f = 1 + rand_below(n_units - 20);
+    n = 2 + rand_below(8);
+    set_region(b, region_of(ch, f, n));
+    k = region_key(ch);
+    i = f + rand_below(n);
+    put_unit(ch, f - 1, k);
+    put_unit(ch, f + n, k);
+    put_unit(ch, i, k);
+    look_twice(k, b);
+    put_unit(ch, i, k, 1'b0);
+    look_twice(k, b);
+
+    // the lowest match inside wins while a lower unit outside matches too, with an
+    // invalid matching unit inside below it
+    b = rand64();
+    f = 8 + rand_below(n_units - 32);
+    n = 4 + rand_below(8);
+    set_region(b, region_of(ch, f, n));
+    k = region_key(ch);
+    j = rand_below(f);
+    i = f + 1 + rand_below(n - 2);
+    put_unit(ch, j, k);
+    put_unit(ch, f + n - 1, k);
+    put_unit(ch, i, k);
+    put_unit(ch, f, k, 1'b0);
+    look_twice(k, b);
+  endtask
+
+  task automatic phase_region();
+    pool_key_t k;
+    pool_key_t kc;
+    int unsigned f;
+    int unsigned n;
+    int unsigned p;
+    int unsigned fa;
+    int unsigned na;
+    int unsigned fb;
+    int unsigned nb;
+    logic b;
+
+    // the table cleared, so that only the entries written here match
+    repeat (DRAIN_CLOCKS) step(idle_req());
+    for (int unsigned e = 0; e < ENTRIES; e++) step(ctrl_req(REQ_CLEAR, 1'b0, e, '0));
+
+    region_cases(1'b0);
+    region_cases(1'b1);
+
+    // a chained region: one half alone matching in pairs inside, full matches just
+    // outside, and a full match inside that wins; then without it the lookup misses
+    b = rand64();
+    p = 1 + rand_below(PAIRS - 12);
+    n = 4 + rand_below(6);
+    set_region(b, region_of(1'b1, p, n));
+    k = region_key(1'b1);
+    put_pair(p - 1, k, 1'b1);
+    put_pair(p + n, k, 1'b1);
+    put_pair(p, k, 1'b1, 1'b1, 1'b0);
+    put_pair(p + 1, k, 1'b1, 1'b0, 1'b1);
+    put_pair(p + 2, k, 1'b1);
+    look_twice(k, b);
+    put_pair(p + 2, k, 1'b0);
+    look_twice(k, b);
+
+    // a chained region starting past the last pair holds nothing
+    b = rand64();
+    set_region(b, region_of(1'b1, PAIRS + rand_below(256 - PAIRS), 1 + rand_below(16)));
+    k = region_key(1'b1);
+    put_pair(PAIRS - 1, k, 1'b1);
+    put_pair(rand_below(PAIRS), k, 1'b1);
+    look_twice(k, b);
+
+    // both banks, each its own region, lookups alternating bank every clock
+    fa = 8 + rand_below(48);
+    na = 4 + rand_below(8);
+    fb = 128 + rand_below(64);
+    nb = 4 + rand_below(8);
+    set_region(1'b0, region_of(1'b0, fa, na));
+    set_region(1'b1, region_of(1'b0, fb, nb));
+    k = region_key(1'b0);
+    put_unit(1'b0, fa - 1, k);
+    put_unit(1'b0, fb + nb, k);
+    put_unit(1'b0, fa + rand_below(na), k);
+    put_unit(1'b0, fb + rand_below(nb), k);
+    b = rand64();
+    for (int c = 0; c < 16; c++) step(look_req_on(k, b ^ c[0]));
+
+    // bank 1 turned chained while bank 0 looks up every clock, then the two alternate
+    // with a short key in bank 0 and a long one in bank 1
+    f = 8 + rand_below(PAIRS - 24);
+    n = 2 + rand_below(8);
+    while (int'(cyc) - last_look[1] <= 2) step(look_req_on(k, 1'b0));
+    region_next[1] = region_of(1'b1, f, n);
+    region_pending[1] = 1'b1;
+    step(look_req_on(k, 1'b0));
+    kc = region_key(1'b1);
+    put_pair(f - 1, kc, 1'b1);
+    put_pair(f + rand_below(n), kc, 1'b1);
+    put_pair(f + n, kc, 1'b1);
+    step(look_req_on(k, 1'b0));
+    for (int c = 0; c < 16; c++) step(c[0] ? look_req_on(kc, 1'b1) : look_req_on(k, 1'b0));
+  endtask
+
+  // random streams: lookups most clocks, control slots on the entries they hit, and now
+  // and then a new region for a bank, drawn at random
   task automatic phase_random(int unsigned clocks);
     pool_key_t k;
     half_t m;
     half_t m2;
     int unsigned pick;
     int unsigned i;
+    set_region(1'b0, rand_region(rand64()));
+    set_region(1'b1, rand_region(rand64()));
     for (int unsigned c = 0; c < clocks; c++) begin
+      if (rand_below(100) == 0) begin
+        i = rand_below(2);
+        set_region(i[0], rand_region(rand64()), 1'b1);
+      end
       pick = rand_below(100);
       if (pick < 65) begin
         step(random_look());
@@ -1053,6 +1549,11 @@ module tb
     ctrl_clear = 1'b0;
     ctrl_wdata = '0;
     init_row = '0;
+    // whole tables after reset, unchained in bank 0 and chained in bank 1; first is noise
+    bank = 1'b0;
+    region_now[0] = region_of(1'b0, rand_below(256), 0);
+    region_now[1] = region_of(1'b1, rand_below(256), 0);
+    region = {region_now[1], region_now[0]};
     repeat (4) @(negedge clk);
 
     phase_init();
@@ -1060,6 +1561,7 @@ module tb
     phase_priority();
     phase_chained();
     phase_interleave();
+    phase_region();
     phase_random(random_clocks);
     phase_final_reads();
 
@@ -1069,8 +1571,8 @@ module tb
         missing++;
       end
     end
-    $display("seed %0d: %0d lookups (%0d hits), %0d control slots, %0d checks", seed, n_look,
-             n_hit, n_ctrl, checks);
+    $display("seed %0d: %0d lookups (%0d hits), %0d control slots, %0d region changes, %0d checks",
+             seed, n_look, n_hit, n_ctrl, n_region_changes, checks);
     $display("%0d mismatches, %0d of %0d bins hit", errors, cover_bins.size() - missing,
              cover_bins.size());
     if (errors != 0 || missing != 0 || checks == 0 || n_hit == 0) begin
