@@ -26,13 +26,18 @@ bind pzl_ternary pzl_cover_ternary #(
     .PAIRS(PAIRS),
     .PARTS(TERN_PARTS)
 ) u_cover (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_look      (i_look),
-    .i_chained   (i_chained),
-    .i_even_match(even_match),
-    .i_odd_match (odd_match),
-    .i_ctrl_write(i_ctrl && i_ctrl_write)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_look         (i_look),
+    .i_chained      (i_chained),
+    .i_even_match   (even_match),
+    .i_odd_match    (odd_match),
+    .i_ctrl_write   (i_ctrl && i_ctrl_write),
+    .i_look_m3      (step_r[POS_ENC].look),
+    .i_chained_m3   (chained_r),
+    .i_even_match_m3(even_match_r),
+    .i_odd_match_m3 (odd_match_r),
+    .i_region_m3    (region_m3)
 );
 
 bind pzl_exact pzl_cover_exact u_cover (
