@@ -688,7 +688,13 @@ Unit benches
      - all 256 indices, several matches (lowest valid wins), invalid entries,
        key lengths 5, 20, 21 and 40 bytes, chained entries with one half
        matching, entry and pair writes, reads and read-and-clears beside
-       lookups every clock
+       lookups every clock; regions per bank at the edges (first entry 0,
+       the last entry or pair alone, count 1, count 0 with ``first``
+       ignored, regions cut at the end, a chained region past the last
+       pair), matches just below and just past a region never returned, the
+       lowest index inside the region winning over a lower one outside,
+       lookups alternating bank every clock with different regions, and
+       random regions per bank in the random part
    * - ``salu``
      - every cell width single and paired, every comparator, condition,
        update op and output, alternating rows at distances 1 to 5, the same
@@ -900,14 +906,20 @@ the ternary checker follows one entry drawn at every reset.
        lowest matching one.
    * - ``pzl_ternary``, 4 entries (two pairs), full key, entry and action
        widths
-     - ``a_tern_idle``, ``a_tern_lowest``, ``a_tern_winner``
+     - ``a_tern_idle``, ``a_tern_lowest``, ``a_tern_winner``,
+       ``a_tern_region_hit``, ``a_tern_region_miss``
      - induction, depth 6
      - one access per clock, one operation per control slot, indices in
-       range
-     - For any entry, chained or unchained: if it matches a lookup, the
-       result hits at it or at a lower index; if it wins, it matched, and the
-       action fields are those it held when the lookup compared, never a
-       mix of an old and a new entry. No result hits without a lookup.
+       range, a lookup chained as its bank's region, and a bank's region
+       unchanged in the clock after a lookup of that bank (the stage
+       changes a bank's settings only while it is the shadow bank)
+     - For any entry, chained or unchained, and any region of either bank:
+       if it matches a lookup inside the region of the lookup's bank, the
+       result hits at it or at a lower index; no result hits outside that
+       region, and a miss means no valid entry inside it matches; if it
+       wins, it matched, and the action fields are those it held when the
+       lookup compared, never a mix of an old and a new entry. No result
+       hits without a lookup.
    * -
      - ``a_tern_bank_shadow``, ``a_tern_fields_shadow``
      - induction, depth 6
@@ -1174,6 +1186,10 @@ its unit.
    * - ``c_ternary_write_beside_lookup``
      - ternary
      - an entry write with lookups in the clocks before and after it
+   * - ``c_ternary_lowest_match_outside_region``
+     - ternary
+     - a lookup whose lowest matching entry lies outside the region of its
+       bank
    * - ``c_exact_lookup_beside_write``
      - exact
      - a way write or clear with lookups in the clocks before and after it
