@@ -46,6 +46,7 @@ package pzl_model_pkg;
     bit                   exact_hit;
     bit                   tern_hit;
     int                   tern_index;
+    bit                   tern_outside;
     bit [ACTION_ID_W-1:0] action;
     bit [AD_ADDR_W-1:0]   ad_addr;
     bit [RES_IDX_W-1:0]   res_idx;
@@ -492,6 +493,7 @@ package pzl_model_pkg;
         SREG_HASH_SEED0, SREG_HASH_SEED1: return 32'hFFFF_FFFF;
         SREG_WAY0_ROWS, SREG_WAY1_ROWS: return 32'h07FF_07FF;
         SREG_TERN_KEY: return 32'h0000_003F;
+        SREG_TERN_RANGE: return 32'h0000_FFFF;
         SREG_GW_CTRL: return 32'h0000_00F1;
         SREG_GW_TABLE: return 32'hFFFF_FFFF;
         default: return 32'h0;
@@ -611,7 +613,21 @@ package pzl_model_pkg;
       stage = addr[19:12] - STAGE_BASE[19:12];
       if (offset == SREG_DEPENDENCY) return {30'h0, dependency[stage]};
       if (offset == SREG_STATUS) return {31'h0, active[stage]};
+      if (offset == SREG_TERN_RANGE) return tern_range_read(stage, !active[stage]);
       return stage_reg[stage][!active[stage]][offset/4];
+    endfunction
+
+    // clipped follows the first, count and key length of the same bank
+    function bit [31:0] tern_range_read(int unsigned stage, bit bank);
+      bit [31:0] word;
+      int unsigned start;
+      int unsigned stop;
+      bit clipped;
+      word = stage_reg[stage][bank][SREG_TERN_RANGE/4];
+      tern_region(stage_reg[stage][bank][SREG_TERN_KEY/4][5:0], word[7:0], word[15:8], start, stop,
+                  clipped);
+      word[TERN_RANGE_CLIPPED_BIT] = clipped;
+      return word;
     endfunction
 
     // errors: the status bit, and the counter saturating, except for digest drops
@@ -665,6 +681,9 @@ package pzl_model_pkg;
         cfg.key_sel[j] = stage_reg[stage][bank][SREG_EXACT_KEY_SEL/4+j][8:0];
       end
       cfg.tern_len = stage_reg[stage][bank][SREG_TERN_KEY/4][5:0];
+      word = stage_reg[stage][bank][SREG_TERN_RANGE/4];
+      cfg.tern_first = word[7:0];
+      cfg.tern_count = word[15:8];
       for (int j = 0; j < TERN_KEY_BYTES; j++) begin
         cfg.tern_sel[j] = stage_reg[stage][bank][SREG_TERN_KEY_SEL/4+j][8:0];
       end
@@ -1171,14 +1190,23 @@ package pzl_model_pkg;
       return key;
     endfunction
 
-    // winning entry, entry 2p for chained pair p, or -1
-    function int ternary_lookup(int unsigned stage, stage_cfg_t cfg, model_phv_t phv);
+    // winning entry, entry 2p for chained pair p, or -1; units outside the region never hit
+    function int ternary_lookup(int unsigned stage, stage_cfg_t cfg, model_phv_t phv,
+                                bit whole_table = 0);
       bit [TERN_KEY_W-1:0] key;
+      int unsigned start;
+      int unsigned stop;
+      bit clipped;
       bit low;
       bit high;
       key = ternary_key(cfg, phv);
-      if (cfg.tern_len <= TERN_HALF_BYTES) begin
-        for (int e = 0; e < TERN_ENTRIES; e++) begin
+      tern_region(cfg.tern_len, cfg.tern_first, cfg.tern_count, start, stop, clipped);
+      if (whole_table) begin
+        start = 0;
+        stop  = tern_chained(cfg.tern_len) ? TERN_PAIRS : TERN_ENTRIES;
+      end
+      if (!tern_chained(cfg.tern_len)) begin
+        for (int e = start; e < stop; e++) begin
           if (tern_half_match(
                   tern_fields_valid(
                       tern_fields[stage][e]
@@ -1191,7 +1219,7 @@ package pzl_model_pkg;
         end
         return -1;
       end
-      for (int p = 0; p < TERN_PAIRS; p++) begin
+      for (int p = start; p < stop; p++) begin
         low = tern_half_match(
             tern_fields_valid(
                 tern_fields[stage][2*p]
@@ -1230,7 +1258,8 @@ package pzl_model_pkg;
         end
       end
       if (!result.exact_hit && (cfg.kind == MATCH_TERNARY || cfg.kind == MATCH_EXACT_TERNARY)) begin
-        result.tern_index = ternary_lookup(stage, cfg, phv);
+        result.tern_index   = ternary_lookup(stage, cfg, phv);
+        result.tern_outside = ternary_lookup(stage, cfg, phv, 1) != result.tern_index;
         if (result.tern_index >= 0) begin
           result.tern_hit = 1;
           fields = tern_fields[stage][result.tern_index];

@@ -34,6 +34,31 @@ package pzl_model_stage_pkg;
     return valid && ((half ^ value) & mask) == '0;
   endfunction
 
+  function automatic bit tern_chained(bit [5:0] len);
+    return len > TERN_HALF_BYTES;
+  endfunction
+
+  // ternary region as start to stop - 1, in entries or in pairs
+  function automatic void tern_region(input bit [5:0] len, input bit [7:0] first,
+                                      input bit [7:0] count, output int unsigned start,
+                                      output int unsigned stop, output bit clipped);
+    int unsigned total;
+    total   = tern_chained(len) ? TERN_PAIRS : TERN_ENTRIES;
+    clipped = 0;
+    if (count == 0) begin
+      start = 0;
+      stop  = total;
+      return;
+    end
+    start = first;
+    stop  = int'(first) + int'(count);
+    if (stop > total) begin
+      clipped = 1;
+      stop = total;
+    end
+    if (start > stop) start = stop;
+  endfunction
+
   // gateway
 
   function automatic bit gw_compare(bit [2:0] op, bit [31:0] a, bit [31:0] b, bit [31:0] mask,

@@ -7,7 +7,7 @@ module tb_model;
   import pzl_programs_pkg::*;
   import pzl_hex_reader_pkg::*;
 
-  localparam int unsigned EXPECTED_CHECKS = 315;
+  localparam int unsigned EXPECTED_CHECKS = 399;
 
   int unsigned checks;
   int unsigned failures;
@@ -358,7 +358,7 @@ module tb_model;
     check_value(model.reg_read(DIGEST_BASE + GREG_BURST), 16, "BURST reset value");
     check(!model.reg_okay(GLOBAL_BASE + REG_STATUS, 1), "write to read-only answers SLVERR");
     check(!model.reg_okay(stage_addr(12, SREG_TABLE_CTRL), 0), "stage 12 has no registers");
-    check(!model.reg_okay(stage_addr(0, 12'h028), 1), "hole in stage registers");
+    check(!model.reg_okay(stage_addr(0, 12'h02C), 1), "hole in stage registers");
     check(!model.reg_okay(GLOBAL_BASE + REG_CTRL, 1, 4'h7), "partial strobe");
   endtask
 
@@ -1015,6 +1015,228 @@ module tb_model;
         "miss of both");
   endtask
 
+  function automatic void region_set(pzl_model model, int unsigned stage, bit [7:0] first,
+                                     bit [7:0] count);
+    stage_set(model, stage, SREG_TERN_RANGE, {16'h0, count, first});
+  endfunction
+
+  // winning index of one packet, -1 for a miss
+  function automatic void check_region(pzl_model model, bit [31:0] w0, bit [31:0] w1, int want,
+                                       bit outside, string what);
+    run(model, word_header(w0, w1));
+    check(model.last_result[0].tern_hit == (want >= 0) && model.last_result[0].tern_index == want,
+          $sformatf("%s, index %0d", what, model.last_result[0].tern_index));
+    check(model.last_result[0].tern_outside == outside, {what, ", entry outside the region"});
+  endfunction
+
+  function automatic bit [31:0] range_read(pzl_model model, int unsigned stage);
+    return model.reg_read(stage_addr(stage, SREG_TERN_RANGE));
+  endfunction
+
+  // key bytes 0 to 3 from W0, and 20 to 23 from W1 once the key is chained
+  function automatic pzl_model region_model();
+    pzl_model model;
+    model = word_model();
+    stage_set(model, 0, SREG_TABLE_CTRL, 32'h3);
+    stage_set(model, 0, SREG_TERN_KEY, 4);
+    for (int j = 0; j < 4; j++) begin
+      stage_set(model, 0, SREG_TERN_KEY_SEL + 4 * j, 256 + j);
+      stage_set(model, 0, SREG_TERN_KEY_SEL + 4 * (20 + j), 260 + j);
+    end
+    stage_set(model, 0, SREG_NEXT_TABLE, 32'hFF);
+    return model;
+  endfunction
+
+  task automatic test_region();
+    pzl_model model;
+    int unsigned matching[5];
+    model = region_model();
+
+    // entries 2, 10, 250 and 255 match 0x0A000001, entry 6 is invalid
+    matching = '{2, 10, 250, 255, 6};
+    foreach (matching[i]) begin
+      void'(table_op(
+          model,
+          OP_WRITE,
+          0,
+          TBL_TCAM,
+          matching[i],
+          tern_words(
+              32'h0A00_0001, 32'hFFFF_FFFF, (i == 4) ? 32'h1 : 32'h8000_0001, 0)
+      ));
+    end
+
+    region_set(model, 0, 100, 0);
+    check_region(model, 32'h0A00_0001, 0, 2, 0, "count 0 ignores first");
+    check_value(range_read(model, 0), 32'h0000_0064, "count 0 never clipped");
+    region_set(model, 0, 3, 7);
+    check_region(model, 32'h0A00_0001, 0, -1, 1, "entry just past the region");
+    region_set(model, 0, 3, 8);
+    check_region(model, 32'h0A00_0001, 0, 10, 1, "last entry of the region");
+    region_set(model, 0, 10, 1);
+    check_region(model, 32'h0A00_0001, 0, 10, 1, "one entry at first");
+    region_set(model, 0, 2, 1);
+    check_region(model, 32'h0A00_0001, 0, 2, 0, "region of the overall winner");
+    region_set(model, 0, 6, 1);
+    check_region(model, 32'h0A00_0001, 0, -1, 1, "invalid entry alone in the region");
+    region_set(model, 0, 11, 255);
+    check_region(model, 32'h0A00_0001, 0, 250, 1, "clipped region keeps its entries");
+    check_value(range_read(model, 0), 32'h0001_FF0B, "clipped past entry 255");
+    region_set(model, 0, 251, 4);
+    check_region(model, 32'h0A00_0001, 0, -1, 1, "entries 251 to 254");
+    check_value(range_read(model, 0), 32'h0000_04FB, "region ending at entry 254");
+    region_set(model, 0, 255, 1);
+    check_region(model, 32'h0A00_0001, 0, 255, 1, "last entry alone");
+    check_value(range_read(model, 0), 32'h0000_01FF, "region ending at entry 255 not clipped");
+    region_set(model, 0, 255, 2);
+    check_region(model, 32'h0A00_0001, 0, 255, 1, "clipped at the last entry");
+    check_value(range_read(model, 0), 32'h0001_02FF, "one entry past the end clipped");
+    check_region(model, 32'h0B00_0001, 0, -1, 0, "no match anywhere");
+
+    // the same word counted in pairs once the key is chained
+    region_set(model, 0, 128, 1);
+    check_value(range_read(model, 0), 32'h0000_0180, "entry 128 inside an unchained table");
+    stage_set(model, 0, SREG_TERN_KEY, 24);
+    check_value(range_read(model, 0), 32'h0001_0180, "pair 128 past a chained table");
+    stage_set(model, 0, SREG_TERN_KEY, 4);
+    region_set(model, 0, 100, 100);
+    check_value(range_read(model, 0), 32'h0000_6464, "entries 100 to 199");
+    stage_set(model, 0, SREG_TERN_KEY, 63);
+    check_value(range_read(model, 0), 32'h0001_6464,
+                "pairs 100 to 199 clipped at any chained length");
+    stage_set(model, 0, SREG_TERN_KEY, 21);
+    region_set(model, 0, 27, 101);
+    check_value(range_read(model, 0), 32'h0000_651B, "pairs 27 to 127");
+  endtask
+
+  task automatic test_region_chained();
+    pzl_model model;
+    int unsigned pairs[3];
+    model = region_model();
+    stage_set(model, 0, SREG_TERN_KEY, 24);
+
+    // pairs 1, 5 and 127 match, pair 3 has its high half only
+    pairs = '{1, 5, 127};
+    foreach (pairs[i]) begin
+      void'(table_op(
+          model,
+          OP_WRITE,
+          0,
+          TBL_TCAM_PAIR,
+          pairs[i],
+          pair_words(
+              32'h1111_1111, 32'hFFFF_FFFF, 32'h2222_2222, 32'hFFFF_FFFF, 32'h8000_0001, 0)
+      ));
+    end
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_TCAM_PAIR,
+        3,
+        pair_words(
+            32'h3333_3333, 32'hFFFF_FFFF, 32'h2222_2222, 32'hFFFF_FFFF, 32'h8000_0001, 0)
+    ));
+
+    check_region(model, 32'h1111_1111, 32'h2222_2222, 2, 0, "whole chained table");
+    region_set(model, 0, 2, 3);
+    check_region(model, 32'h1111_1111, 32'h2222_2222, -1, 1, "pairs 2 to 4");
+    region_set(model, 0, 2, 4);
+    check_region(model, 32'h1111_1111, 32'h2222_2222, 10, 1, "pair 5 last in the region");
+    region_set(model, 0, 3, 1);
+    check_region(model, 32'h1111_1111, 32'h2222_2222, -1, 1, "half-matching pair alone");
+
+    // first 5 is pair 5, entries 10 and 11, not entry 5
+    region_set(model, 0, 5, 1);
+    check_region(model, 32'h1111_1111, 32'h2222_2222, 10, 1, "region counted in pairs");
+    region_set(model, 0, 127, 1);
+    check_region(model, 32'h1111_1111, 32'h2222_2222, 254, 1, "last pair");
+    check_value(range_read(model, 0), 32'h0000_017F, "pair 127 alone not clipped");
+    region_set(model, 0, 126, 2);
+    check_value(range_read(model, 0), 32'h0000_027E, "pairs 126 and 127 not clipped");
+    region_set(model, 0, 127, 2);
+    check_region(model, 32'h1111_1111, 32'h2222_2222, 254, 1, "clipped at the last pair");
+    check_value(range_read(model, 0), 32'h0001_027F, "one pair past the end clipped");
+    region_set(model, 0, 128, 1);
+    check_region(model, 32'h1111_1111, 32'h2222_2222, -1, 1, "region wholly past the last pair");
+    region_set(model, 0, 255, 255);
+    check_region(model, 32'h1111_1111, 32'h2222_2222, -1, 1, "largest first and count");
+    check_value(range_read(model, 0), 32'h0001_FFFF, "largest first and count clipped");
+
+    // an unchained key over the same entries: entry 5 is empty, entry 3 is the high half of pair 1
+    stage_set(model, 0, SREG_TERN_KEY, 4);
+    region_set(model, 0, 5, 1);
+    check_region(model, 32'h1111_1111, 0, -1, 1, "region counted in entries");
+    region_set(model, 0, 3, 1);
+    check_region(model, 32'h2222_2222, 0, 3, 0, "high half alone as an entry");
+    region_set(model, 0, 10, 1);
+    check_region(model, 32'h1111_1111, 0, 10, 1, "entry 10 alone");
+  endtask
+
+  // each bank keeps its own region and chaining, and reads show the shadow bank
+  task automatic test_region_banks();
+    pzl_model model;
+    bit [31:0] word;
+    bit bank;
+    model = region_model();
+    bank  = model.active_bank(0);
+    check_value(range_read(model, 0), 0, "shadow region after reset");
+    model.flip(12'h001);
+    check_value(range_read(model, 0), 0, "other region after reset");
+    model.flip(12'h001);
+    model.reg_write(stage_addr(0, SREG_TERN_RANGE), 32'hFFFF_FFFF);
+    check_value(range_read(model, 0), 32'h0001_FFFF, "writable bits and clipped");
+    model.reg_write(stage_addr(0, SREG_TERN_RANGE), 32'h0001_0000);
+    check_value(range_read(model, 0), 0, "clipped is not written");
+
+    // entries 4 and 40 both match, and pair 20 holds entries 40 and 41
+    void'(table_op(
+        model, OP_WRITE, 0, TBL_TCAM, 4, tern_words(32'h0A00_0001, 32'hFFFF_FFFF, 32'h8000_0001, 0)
+    ));
+    void'(table_op(
+        model,
+        OP_WRITE,
+        0,
+        TBL_TCAM_PAIR,
+        20,
+        pair_words(
+            32'h0A00_0001, 32'hFFFF_FFFF, 32'h2222_2222, 32'hFFFF_FFFF, 32'h8000_0002, 0)
+    ));
+
+    // one bank with pairs 120 to 139 chained, the active one with entries 30 to 49 unchained
+    model.reg_write(stage_addr(0, SREG_TERN_KEY), 24);
+    model.reg_write(stage_addr(0, SREG_TERN_RANGE), 32'h0000_1478);
+    model.flip(12'h001);
+    model.reg_write(stage_addr(0, SREG_TERN_KEY), 4);
+    model.reg_write(stage_addr(0, SREG_TERN_RANGE), 32'h0000_141E);
+    model.flip(12'h001);
+    check_value(model.active_bank(0), bank, "two flips");
+    check_value(range_read(model, 0), 32'h0001_1478, "shadow clipped by its own chaining");
+    check_region(model, 32'h0A00_0001, 32'h2222_2222, 40, 1, "unchained region");
+    check_value(model.last_bank(0), bank, "packet carries the unchained bank");
+
+    model.flip(12'h001);
+    check_value(range_read(model, 0), 32'h0000_141E, "shadow region after the flip");
+    check_region(model, 32'h0A00_0001, 32'h2222_2222, -1, 1, "chained region");
+    check_value(model.last_bank(0), !bank, "packet carries the chained bank");
+
+    // the shadow becomes pairs 0 to 19, where pair 2 has only its low half
+    model.reg_write(stage_addr(0, SREG_TERN_KEY), 24);
+    model.reg_write(stage_addr(0, SREG_TERN_RANGE), 32'h0000_1400);
+    check_value(range_read(model, 0), 32'h0000_1400, "shadow rewritten under an active region");
+    check_region(model, 32'h0A00_0001, 32'h2222_2222, -1, 1, "shadow write unseen");
+    model.flip(12'h001);
+    check_region(model, 32'h0A00_0001, 32'h2222_2222, -1, 1, "pair 20 past pairs 0 to 19");
+    check_value(model.last_bank(0), bank, "first bank again");
+    model.reg_write(stage_addr(0, SREG_TERN_RANGE), 32'h0000_1500);
+    model.flip(12'h001);
+    check_region(model, 32'h0A00_0001, 32'h2222_2222, 40, 0, "pair 20 in pairs 0 to 20");
+
+    // another stage keeps its own region
+    word = range_read(model, 1);
+    check_value(word, 0, "region of stage 1 untouched");
+  endtask
+
   task automatic test_gateway();
     pzl_model   model;
     vliw_slot_t slots [NUM_CONT];
@@ -1494,14 +1716,15 @@ module tb_model;
 
   task automatic test_stage_regs();
     pzl_model model;
-    bit [11:0] offsets[11];
-    bit [31:0] want[11];
+    bit [11:0] offsets[12];
+    bit [31:0] want[12];
     bit [11:0] holes[8];
     stage_cfg_t bank0;
     stage_cfg_t bank1;
     model = new();
     offsets = '{
         SREG_TERN_KEY,
+        SREG_TERN_RANGE,
         SREG_TERN_KEY_SEL + 12'h09C,
         SREG_GW_CTRL,
         SREG_GW_TABLE,
@@ -1513,14 +1736,14 @@ module tb_model;
         12'h2B8,
         12'h2BC
     };
-    want = '{32'h3F, 32'h1FF, 32'hF1, '1, 32'h000F_FFFF, '1, '1, '1, '1, '1, 32'hFFFF};
+    want = '{32'h3F, 32'h1_FFFF, 32'h1FF, 32'hF1, '1, 32'h000F_FFFF, '1, '1, '1, '1, '1, 32'hFFFF};
     foreach (offsets[i]) begin
       check(model.reg_okay(stage_addr(11, offsets[i]), 1), $sformatf("register %03h", offsets[i]));
       model.reg_write(stage_addr(11, offsets[i]), '1);
       check_value(model.reg_read(stage_addr(11, offsets[i])), want[i], $sformatf(
                   "fields of %03h", offsets[i]));
     end
-    holes = '{12'h028, 12'h120, 12'h13C, 12'h148, 12'h18C, 12'h1BC, 12'h220, 12'h2C0};
+    holes = '{12'h02C, 12'h120, 12'h13C, 12'h148, 12'h18C, 12'h1BC, 12'h220, 12'h2C0};
     foreach (holes[i]) begin
       check(!model.reg_okay(stage_addr(11, holes[i]), 0), $sformatf("hole %03h", holes[i]));
     end
@@ -1578,6 +1801,9 @@ module tb_model;
     test_ternary();
     test_chained();
     test_exact_ternary();
+    test_region();
+    test_region_chained();
+    test_region_banks();
     test_gateway();
     test_dependency();
     test_latency();
