@@ -89,6 +89,7 @@ TEST.top_clear_lost := $(TOP_FILES) tb 67 -initreg random:67 +TEST=clear_lost +s
 TEST.top_table_meet := $(TOP_FILES) tb 1 -initreg random:1 +TEST=table_meet +seed=1 +max_cycles=32000
 TEST.top_spec_timing := $(TOP_FILES) tb 71 -initreg random:71 +TEST=spec_timing +seed=71
 TEST.top_spec_rules := $(TOP_FILES) tb 72 -initreg random:72 +TEST=spec_rules +seed=72
+TEST.top_ternary_flip := $(TOP_FILES) tb 73 -initreg random:73 +TEST=ternary_flip +seed=73
 
 # the formal checkers of dv/sva bound into the whole top, for every test above
 TOP_SVA_FILES := dv/tb/top_sva_tb.f
@@ -117,4 +118,4 @@ CI_TESTS := $(UNIT_TESTS) \
   top_ternary top_gateway top_dep_refused top_salu_distances top_salu_ctrl_race \
   top_counters_meters top_stateful_idle top_random_program_ci_s3 top_reset_traffic_ci \
   top_errors_ci top_parser_rewrite_ci top_err_clear_race top_setting_change top_table_bounds \
-  top_table_meet top_l2l3_ci_sva
+  top_table_meet top_ternary_flip top_l2l3_ci_sva
