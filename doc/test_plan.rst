@@ -75,6 +75,18 @@ model's count. Programs are loaded through AXI4-Lite only.
        chained and unchained, to entries that traffic hits; torn lookups and
        the commit rate counted, any torn lookup or a rate below one per 64
        clocks fails
+   * - ``top_ternary_flip``
+     - one stage holds an unchained table in one bank and a chained table in
+       the other, each in its own region with its own key, next table and
+       miss action; copies of region entries with other actions below each
+       region, match-all entries just below and just above it, and chained
+       pairs with one half matching; a header offered every clock through
+       48 flips with the shadow region rewritten between them, each table
+       moved once to a region cut at the end; every packet checked against
+       the model, and the header port not ready only in the clocks of
+       control slots; ``TERN_RANGE`` and ``clipped`` read back after every
+       write and flip; a count of 0 in each bank and a chained region that
+       starts past the last pair at the end
    * - ``top_gateway``
      - every comparison kind with masks, constants, containers and valid
        bits, all four outcomes, skips that would have written containers and
