@@ -117,6 +117,7 @@ static const struct header_value values[] = {
     VALUE(PZL_WAY0_ROWS),
     VALUE(PZL_WAY1_ROWS),
     VALUE(PZL_TERN_KEY),
+    VALUE(PZL_TERN_RANGE),
     VALUE(PZL_GW_CTRL),
     VALUE(PZL_GW_TABLE),
     VALUE(PZL_DEPENDENCY),
@@ -125,6 +126,7 @@ static const struct header_value values[] = {
     VALUE(PZL_TERN_KEY_BYTES),
     VALUE(PZL_KEY_SEL_MASK),
     VALUE(PZL_MISS_RESOURCE_MASK),
+    VALUE(PZL_TERN_RANGE_CLIPPED),
     VALUE(PZL_STAGE_STATUS_ACTIVE_BANK),
     VALUE(PZL_MATCH_EXACT),
     VALUE(PZL_MATCH_TERNARY),
@@ -243,6 +245,7 @@ static const char* const calls[] = {
     "PZL_NEXT_TABLE_WORD",
     "PZL_MISS_ACTION_WORD",
     "PZL_WAY_ROWS_WORD",
+    "PZL_TERN_RANGE_WORD",
     "PZL_GW_CTRL_WORD",
     "PZL_GW_CMP_WORD",
     "PZL_GW_TABLE_ROW",
@@ -339,6 +342,7 @@ static uint64_t evaluate(const char* name, uint32_t a0, uint32_t a1, uint32_t a2
   CALL2(PZL_NEXT_TABLE_WORD)
   CALL2(PZL_MISS_ACTION_WORD)
   CALL2(PZL_WAY_ROWS_WORD)
+  CALL2(PZL_TERN_RANGE_WORD)
   CALL2(PZL_GW_CTRL_WORD)
   CALL4(PZL_GW_CMP_WORD)
   CALL2(PZL_GW_TABLE_ROW)

@@ -5,8 +5,8 @@ module tb;
   import pzl_cfg_pkg::*;
 
   // definitions in the register header, the include guard left out
-  localparam int unsigned HEADER_DEFINITIONS = 241;
-  localparam int unsigned MIN_ITEMS = 848;
+  localparam int unsigned HEADER_DEFINITIONS = 244;
+  localparam int unsigned MIN_ITEMS = 855;
   localparam longint unsigned ALL = 32'hFFFF_FFFF;
 
   import "DPI-C" function int pzl_layout_known(input string name);
@@ -515,6 +515,7 @@ module tb;
     check_all("PZL_WAY0_ROWS", hdr("PZL_WAY0_ROWS"), SREG_WAY0_ROWS, 'h01C);
     check_all("PZL_WAY1_ROWS", hdr("PZL_WAY1_ROWS"), SREG_WAY1_ROWS, 'h020);
     check_all("PZL_TERN_KEY", hdr("PZL_TERN_KEY"), SREG_TERN_KEY, 'h024);
+    check_all("PZL_TERN_RANGE", hdr("PZL_TERN_RANGE"), SREG_TERN_RANGE, 'h028);
     check_all("PZL_EXACT_KEY_BYTES", hdr("PZL_EXACT_KEY_BYTES"), EXACT_KEY_BYTES, 16);
     for (int j = 0; j < EXACT_KEY_BYTES; j++) begin
       check_all($sformatf("PZL_EXACT_KEY_SEL(%0d)", j), hdr_call("PZL_EXACT_KEY_SEL", j),
@@ -586,6 +587,18 @@ module tb;
                 stage_cfg.row_mask1), 'h0000_07FF);
     check_field("PZL_WAY_ROWS_WORD base field, way 1", hdr_call("PZL_WAY_ROWS_WORD", 0, ALL), $bits(
                 stage_cfg.row_base1), 'h07FF_0000);
+    check_field("PZL_TERN_RANGE_WORD first field", hdr_call("PZL_TERN_RANGE_WORD", ALL, 0), $bits(
+                stage_cfg.tern_first), 'h0000_00FF);
+    check_field("PZL_TERN_RANGE_WORD count field", hdr_call("PZL_TERN_RANGE_WORD", 0, ALL), $bits(
+                stage_cfg.tern_count), 'h0000_FF00);
+    check_all("PZL_TERN_RANGE_WORD first position", hdr_call("PZL_TERN_RANGE_WORD", ALL, 0), ones(
+              TERN_RANGE_W) << TERN_RANGE_FIRST_LSB, 'h0000_00FF);
+    check_all("PZL_TERN_RANGE_WORD count position", hdr_call("PZL_TERN_RANGE_WORD", 0, ALL), ones(
+              TERN_RANGE_W) << TERN_RANGE_COUNT_LSB, 'h0000_FF00);
+    check_all("PZL_TERN_RANGE_CLIPPED", hdr("PZL_TERN_RANGE_CLIPPED"),
+              64'd1 << TERN_RANGE_CLIPPED_BIT, 'h0001_0000);
+    check_spec("PZL_TERN_RANGE_WORD never sets clipped", hdr_call("PZL_TERN_RANGE_WORD", ALL, ALL
+               ) & hdr("PZL_TERN_RANGE_CLIPPED"), 0);
     // the packages give STAGE_STATUS no field
     check_spec("PZL_STAGE_STATUS_ACTIVE_BANK", hdr("PZL_STAGE_STATUS_ACTIVE_BANK"), 'h1);
 
