@@ -11,7 +11,7 @@ localparam int unsigned RpPhases = 2;
 localparam int unsigned RpBacklog = 48;
 localparam int unsigned RpDraws = 16;
 localparam int unsigned RpGoalPct = 10;
-localparam int unsigned RpGoals = 12;
+localparam int unsigned RpGoals = 13;
 localparam string RpMustCover[RpGoals] = '{
     "exact hit",
     "kind 2 exact hit",
@@ -24,7 +24,8 @@ localparam string RpMustCover[RpGoals] = '{
     "salu run",
     "counter",
     "meter green",
-    "meter red"
+    "meter red",
+    "ternary region skip"
 };
 
 // parse graph of one state per header type, the next type named by a 16-bit field
@@ -63,6 +64,8 @@ typedef struct {
   bit [10:0]                                   mask1;
   bit [10:0]                                   base1;
   bit [5:0]                                    tern_len;
+  bit [7:0]                                    tern_first;
+  bit [7:0]                                    tern_count;
   bit [8:0]                                    key_sel[EXACT_KEY_BYTES];
   bit [8:0]                                    tern_sel[TERN_KEY_BYTES];
   gw_cfg_t                                     gw;
@@ -111,6 +114,7 @@ bit                    rp_flip_back    [NUM_STAGES];
 // goal tables, and the flows that reach each planned goal in the planning model
 bit                    rp_goal_stage   [NUM_STAGES];
 int unsigned           rp_gate_stage;
+int unsigned           rp_region_stage;
 int unsigned           rp_meter_stage;
 int unsigned           rp_goal_flows   [   RpGoals] [       $];
 int unsigned           rp_draws;
@@ -153,6 +157,7 @@ function automatic void rp_results(match_res_t r, rp_stage_t c, ref string names
     else if (c.tern_len > TERN_HALF_BYTES) names.push_back("chained ternary hit");
     else names.push_back("ternary hit");
   end
+  if (r.tern_outside) names.push_back("ternary region skip");
   if (!r.hit) names.push_back((c.kind == MATCH_KEYLESS) ? "keyless" : "miss");
   m = action_map_t'(c.amap[r.action]);
   if (m.salu0_en || m.salu1_en) names.push_back("salu run");
@@ -556,6 +561,8 @@ function automatic rp_stage_t rp_stage_zero();
   c.mask1 = '0;
   c.base1 = '0;
   c.tern_len = '0;
+  c.tern_first = '0;
+  c.tern_count = '0;
   foreach (c.key_sel[j]) c.key_sel[j] = '0;
   foreach (c.tern_sel[j]) c.tern_sel[j] = '0;
   c.gw = '0;
@@ -659,6 +666,69 @@ function automatic void rp_make_stage(int unsigned k);
   rp_cfg[k][0] = c;
 endfunction
 
+// The ternary region: the whole table, a part of it, or one cut at the end or lying past it.
+// An inner region leaves room below it, so that an entry placed there is skipped.
+function automatic void rp_region(inout rp_stage_t c, input bit inner = 1'b0,
+                                  input bit empty_ok = 1'b1);
+  int unsigned total;
+  int unsigned pick;
+  total = (c.tern_len > TERN_HALF_BYTES) ? TERN_PAIRS : TERN_ENTRIES;
+  c.tern_first = 8'($urandom);
+  pick = inner ? 99 : $urandom_range(99, 0);
+  if (pick < 20) begin
+    c.tern_count = '0;
+  end else if (pick < 23 && total < 256 && empty_ok) begin
+    c.tern_first = 8'($urandom_range(255, total));
+    c.tern_count = 8'($urandom_range(255, 1));
+  end else if (pick < 40) begin
+    c.tern_first = 8'($urandom_range(total - 1, total - total / 4));
+    c.tern_count = 8'($urandom_range(255, total + 1 - c.tern_first));
+  end else begin
+    c.tern_count = 8'($urandom_range(total / 2, 4));
+    c.tern_first = 8'($urandom_range(total - c.tern_count, inner ? 1 : 0));
+  end
+endfunction
+
+// a new region for a bank, often the part of the table just past an earlier one
+function automatic void rp_region_other(inout rp_stage_t c, input rp_stage_t main);
+  int unsigned total;
+  int unsigned stop;
+  total = (c.tern_len > TERN_HALF_BYTES) ? TERN_PAIRS : TERN_ENTRIES;
+  stop  = int'(main.tern_first) + int'(main.tern_count);
+  if (main.tern_count != 0 && stop + 4 <= total && rp_chance(50)) begin
+    c.tern_first = 8'(stop);
+    c.tern_count = 8'($urandom_range(total - stop, 4));
+  end else begin
+    rp_region(c);
+  end
+endfunction
+
+// units start to stop - 1 of a bank's region
+function automatic void rp_region_units(input rp_stage_t c, output int unsigned start,
+                                        output int unsigned stop);
+  bit clipped;
+  pzl_model_stage_pkg::tern_region(c.tern_len, c.tern_first, c.tern_count, start, stop, clipped);
+endfunction
+
+// an entry or pair index inside a bank's region, or outside it, below it where there is room
+function automatic int unsigned rp_region_pick(int unsigned k, rp_stage_t c, bit in_region);
+  int unsigned total;
+  int unsigned start;
+  int unsigned stop;
+  total = rp_chained(k) ? TERN_PAIRS : TERN_ENTRIES;
+  if (c.tern_count == 0) return $urandom_range(total - 1, 0);
+  rp_region_units(c, start, stop);
+  if (in_region && start < stop) return $urandom_range(stop - 1, start);
+  if (!in_region && start > 0) return $urandom_range(start - 1, 0);
+  if (!in_region && stop < total) return $urandom_range(total - 1, stop);
+  return $urandom_range(total - 1, 0);
+endfunction
+
+// most entries inside the region, the rest anywhere
+function automatic int unsigned rp_tern_index(int unsigned k, rp_stage_t c);
+  return rp_region_pick(k, c, !rp_chance(45));
+endfunction
+
 // the other bank of a stage: same hash and keys, other paths, actions and stateful programs
 function automatic rp_stage_t rp_mutate(int unsigned k, rp_stage_t c, bit light);
   int unsigned changes;
@@ -697,11 +767,15 @@ function automatic rp_stage_t rp_mutate(int unsigned k, rp_stage_t c, bit light)
       end
     endcase
   end
+  if (rp_chance(light ? 20 : 60)) rp_region_other(c, kept);
 
-  // goal tables stay enabled with their kind in both banks, and the first keeps its gateway
+  // goal tables stay enabled with their kind and region in both banks, and the first keeps
+  // its gateway
   if (rp_goal_stage[k]) begin
     c.enable = kept.enable;
-    c.kind   = kept.kind;
+    c.kind = kept.kind;
+    c.tern_first = kept.tern_first;
+    c.tern_count = kept.tern_count;
   end
   if (k == rp_gate_stage) c.gw = kept.gw;
   return c;
@@ -752,6 +826,7 @@ function automatic void rp_stage_items(ref rp_prog_t p, input int unsigned k, in
   rp_reg(p, k, SREG_WAY0_ROWS, {5'd0, c.base0, 5'd0, c.mask0});
   rp_reg(p, k, SREG_WAY1_ROWS, {5'd0, c.base1, 5'd0, c.mask1});
   rp_reg(p, k, SREG_TERN_KEY, 32'(c.tern_len));
+  rp_reg(p, k, SREG_TERN_RANGE, {16'd0, c.tern_count, c.tern_first});
   // key selects of a kind that does not use them are left at zero
   if (c.kind != MATCH_TERNARY && c.kind != MATCH_KEYLESS) begin
     for (int j = 0; j < EXACT_KEY_BYTES; j++)
@@ -1129,18 +1204,17 @@ function automatic pzl_programs_pkg::prog_item_t rp_tern_item(int unsigned k, bi
   end
 endfunction
 
-// a valid entry, or a chained pair, that matches the whole key
-function automatic pzl_programs_pkg::prog_item_t rp_tern_sure(int unsigned k,
-                                                              bit [TERN_KEY_W-1:0] key);
+// a valid entry, or a chained pair, that matches the whole key, at an index in the units
+// of the table
+function automatic pzl_programs_pkg::prog_item_t rp_tern_sure(
+    int unsigned k, bit [TERN_KEY_W-1:0] key, int unsigned index);
   tern_action_t act;
   int unsigned  len;
-  int unsigned  index;
   len = rp_cfg[k][0].tern_len;
   act = rp_tern_act(k);
   act.valid = 1'b1;
   if (rp_chained(k)) begin
     tern_pair_t p;
-    index = $urandom_range(TERN_PAIRS - 1, 0);
     p.lo_mask = rp_tern_mask(TERN_HALF_BYTES);
     p.lo_value = u_mprog.value_for(key[TERN_W-1:0], p.lo_mask);
     p.hi_mask = rp_tern_mask((len > TERN_KEY_BYTES) ? TERN_HALF_BYTES : len - TERN_HALF_BYTES);
@@ -1150,7 +1224,6 @@ function automatic pzl_programs_pkg::prog_item_t rp_tern_sure(int unsigned k,
     return pzl_programs_pkg::cmd_item(OP_WRITE, k, TBL_TCAM_PAIR, index, CTRL_DATA_BITS'(p), 22);
   end else begin
     tern_entry_t e;
-    index = $urandom_range(TERN_ENTRIES - 1, 0);
     e.mask = rp_tern_mask((len > TERN_HALF_BYTES) ? TERN_HALF_BYTES : len);
     e.value = u_mprog.value_for(key[TERN_W-1:0], e.mask);
     e.act = act;
@@ -1247,8 +1320,8 @@ function automatic void rp_plan_stage(int unsigned k);
     count = $urandom_range(24, 6);
     for (int n = 0; n < count; n++) begin
       int unsigned index;
+      index = rp_tern_index(k, c);
       if (rp_chained(k)) begin
-        index = $urandom_range(TERN_PAIRS - 1, 0);
         // a chained table written one half at a time, with other fields in the high half
         if (rp_chance(15)) begin
           items.push_back(rp_tern_item(k, 1'b0, 2 * index));
@@ -1257,12 +1330,19 @@ function automatic void rp_plan_stage(int unsigned k);
           items.push_back(rp_tern_item(k, 1'b1, index));
         end
       end else begin
-        index = $urandom_range(TERN_ENTRIES - 1, 0);
         items.push_back(rp_tern_item(k, 1'b0, index));
       end
     end
+
+    // a sure hit inside the region, and one outside it that the region hides
     if (rp_goal_stage[k] && sure_keys.size() != 0)
-      items.push_back(rp_tern_sure(k, sure_keys[$urandom_range(sure_keys.size()-1, 0)]));
+      items.push_back(
+          rp_tern_sure(
+          k, sure_keys[$urandom_range(sure_keys.size()-1, 0)], rp_region_pick(k, c, 1'b1)));
+    if (c.tern_count != 0 && sure_keys.size() != 0 && (k == rp_region_stage || rp_chance(60)))
+      items.push_back(
+          rp_tern_sure(
+          k, sure_keys[$urandom_range(sure_keys.size()-1, 0)], rp_region_pick(k, c, 1'b0)));
     foreach (items[i]) rp_tables.push_back(items[i]);
     rp_plan_items(items);
   end
@@ -1397,6 +1477,13 @@ function automatic void rp_make_program();
     end
     rp_cfg[early[4]][0].gw.enable = 1'b1;
     rp_cfg[early[5]][0].gw.enable = 1'b1;
+
+    // ternary regions in about half the tables, and always in one of the two ternary tables
+    for (int k = 0; k < NUM_STAGES; k++) begin
+      if (rp_chance(50)) rp_region(rp_cfg[k][0], 1'b0, !rp_goal_stage[k]);
+    end
+    rp_region_stage = early[$urandom_range(2, 1)];
+    rp_region(rp_cfg[rp_region_stage][0], 1'b1);
 
     // The first six stages lead on to each other, so that traffic reaches all of them.
     // A hit may jump a table only from the last of them, because most flows hit in some
@@ -1727,11 +1814,14 @@ task automatic rp_op_tern();
   ))
     0, 1, 2, 3, 4: begin
       pzl_programs_pkg::prog_item_t item;
+      bit bank;
+      bank = 1'($urandom);
+      if (!rp_bank_prog[k][bank]) bank = !bank;
       if (rp_chained(k)) begin
-        if (rp_chance(85)) item = rp_tern_item(k, 1'b1, $urandom_range(TERN_PAIRS - 1, 0));
+        if (rp_chance(85)) item = rp_tern_item(k, 1'b1, rp_tern_index(k, rp_bank_cfg[k][bank]));
         else item = rp_tern_item(k, 1'b0, $urandom_range(TERN_ENTRIES - 1, 0));
       end else begin
-        item = rp_tern_item(k, 1'b0, $urandom_range(TERN_ENTRIES - 1, 0));
+        item = rp_tern_item(k, 1'b0, rp_tern_index(k, rp_bank_cfg[k][bank]));
       end
       rp_write(k, item.tbl, item.cmd_addr, item.cmd_data, item.words,
                (item.tbl == TBL_TCAM_PAIR) ? "ternary pair commit" : "ternary commit");
@@ -1914,6 +2004,7 @@ function automatic void rp_shadow_items(ref rp_prog_t p, input int unsigned k, i
   rp_reg(p, k, SREG_MISS_RESOURCE, 32'(c.miss_res), 1'b1);
   rp_reg(p, k, SREG_GW_TABLE, c.gw.table_bits, 1'b1);
   rp_reg(p, k, SREG_TABLE_CTRL, {29'd0, c.kind, c.enable}, 1'b1);
+  rp_reg(p, k, SREG_TERN_RANGE, {16'd0, c.tern_count, c.tern_first}, 1'b1);
   for (int m = 0; m < NUM_ACTIONS / 4; m++)
   rp_reg(p, k, SREG_ACTION_MAP + 12'(4 * m), rp_map_word(c, m), 1'b1);
   for (int s = 0; s < NUM_SALU; s++)
@@ -2075,10 +2166,11 @@ task automatic test_random_program();
            rp_types, rp_pentry.size(), rp_parsed.size());
   for (int k = 0; k < NUM_STAGES; k++) begin
     $display(
-        "test: stage %0d enable %0d kind %0d key %0d tern %0d gateway %0d next %0d/%0d dependency %0d variant %0d, %0d exact entries, %0d reserved, %0d ternary keys",
+        "test: stage %0d enable %0d kind %0d key %0d tern %0d region %0d+%0d gateway %0d next %0d/%0d dependency %0d variant %0d, %0d exact entries, %0d reserved, %0d ternary keys",
         k, rp_cfg[k][0].enable, rp_cfg[k][0].kind, rp_cfg[k][0].key_len, rp_cfg[k][0].tern_len,
-        rp_cfg[k][0].gw.enable, rp_cfg[k][0].hit_next, rp_cfg[k][0].miss_next, rp_dep[k],
-        rp_variant[k], rp_exact_plan[k].size(), rp_exact_reserve[k].size(), rp_tkeys[k].size());
+        rp_cfg[k][0].tern_first, rp_cfg[k][0].tern_count, rp_cfg[k][0].gw.enable,
+        rp_cfg[k][0].hit_next, rp_cfg[k][0].miss_next, rp_dep[k], rp_variant[k],
+        rp_exact_plan[k].size(), rp_exact_reserve[k].size(), rp_tkeys[k].size());
   end
   start_cycle = tb.cycle;
   axi_writes  = tb.u_axil.writes;
