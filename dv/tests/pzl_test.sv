@@ -420,7 +420,7 @@ module pzl_test
         for (int i = 0; i < PARSER_ENTRY_WORDS; i++)
         tb.u_drv.rd_model(PARSER_BASE + 20'(PREG_STAGING) + 20'(4 * i));
         for (int s = 0; s < NUM_STAGES; s += 3) begin
-          for (int off = 0; off <= 'h20; off += 4)
+          for (int off = 0; off <= SREG_TERN_RANGE; off += 4)
           tb.u_drv.rd_model(tb.u_drv.stage_addr(s, 12'(off)));
           tb.u_drv.rd_model(tb.u_drv.stage_addr(s, SREG_EXACT_KEY_SEL + 12'h4));
           tb.u_drv.rd_model(tb.u_drv.stage_addr(s, SREG_DEPENDENCY));

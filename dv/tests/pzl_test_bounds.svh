@@ -129,6 +129,8 @@ task automatic test_table_bounds();
   // banked ranges: first and last word, the word past the end, and the constant
   // and unused fourth word of each gateway compare
   edges = '{
+      SREG_TERN_RANGE,
+      SREG_TERN_RANGE + 12'h004,
       SREG_EXACT_KEY_SEL,
       SREG_EXACT_KEY_SEL + 12'(4 * EXACT_KEY_BYTES - 4),
       SREG_EXACT_KEY_SEL + 12'(4 * EXACT_KEY_BYTES),

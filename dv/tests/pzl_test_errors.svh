@@ -415,7 +415,7 @@ task automatic eh_holes();
       12'(32'h260 + 4 * $urandom_range(800, 1))
   };
   stage_holes = '{
-      12'h028,
+      12'h02C,
       12'h03C,
       12'h120,
       12'h13C,
@@ -465,7 +465,7 @@ task automatic eh_holes();
   for (int s = 0; s < NUM_STAGES; s++) begin
     logic [11:0] picks[$];
     picks = '{
-        12'(32'h028 + 4 * $urandom_range(5, 0)),
+        12'(32'h02C + 4 * $urandom_range(4, 0)),
         12'(32'h120 + 4 * $urandom_range(7, 0)),
         12'(32'h148 + 4 * $urandom_range(13, 0)),
         12'(32'h18C + 16 * $urandom_range(3, 0)),
@@ -563,6 +563,7 @@ task automatic eh_strobes();
       GLOBAL_BASE + 20'(REG_CMD_ADDR),
       GLOBAL_BASE + 20'(REG_STAGING) + 20'h00C,
       tb.u_drv.stage_addr(5, SREG_MISS_ACTION),
+      tb.u_drv.stage_addr(5, SREG_TERN_RANGE),
       tb.u_drv.stage_addr(5, SREG_SALU + 12'h004),
       tb.u_drv.stage_addr(5, SREG_DEPENDENCY),
       PARSER_BASE + 20'(PREG_CFG),
@@ -653,6 +654,20 @@ task automatic eh_read_only();
     tb.u_drv.rd(regs[i], value);
     expect_that(value == snapshot[i], $sformatf(
                 "read-only %05h changed from %08h to %08h by writes", regs[i], snapshot[i], value));
+  end
+
+  // clipped takes no write, and follows the first and count written beside it
+  begin
+    logic [19:0] addr;
+    logic [31:0] saved;
+    addr = tb.u_drv.stage_addr(4, SREG_TERN_RANGE);
+    tb.u_drv.rd(addr, saved);
+    eh_write(addr, 32'h0001_0000);
+    tb.u_drv.rd_model(addr);
+    eh_write(addr, 32'h0001_FFFF);
+    tb.u_drv.rd_model(addr);
+    eh_write(addr, saved & 32'h0000_FFFF);
+    tb.u_drv.rd_model(addr);
   end
   eh_check("writes to read-only registers");
 endtask
