@@ -155,6 +155,21 @@ task automatic test_table_bounds();
   // last staging word and the word past it
   bd_access(GLOBAL_BASE + 20'(REG_STAGING) + 20'(4 * STAGING_WORDS - 4));
   bd_access(GLOBAL_BASE + 20'(REG_STAGING) + 20'(4 * STAGING_WORDS));
+
+  // clipped of a read follows the key length of the shadow bank, not of the active one
+  tb.u_drv.stage_write(stage, SREG_TERN_KEY, 32'd24);
+  tb.u_drv.stage_write(stage, SREG_TERN_RANGE, 32'h0000_1478);
+  tb.u_drv.rd_expect(tb.u_drv.stage_addr(stage, SREG_TERN_RANGE), 32'h0001_1478);
+  tb.u_drv.flip(NUM_STAGES'(1) << stage);
+  tb.u_drv.stage_write(stage, SREG_TERN_KEY, 32'd4);
+  tb.u_drv.stage_write(stage, SREG_TERN_RANGE, 32'h0000_1478);
+  tb.u_drv.rd_expect(tb.u_drv.stage_addr(stage, SREG_TERN_RANGE), 32'h0000_1478);
+  tb.u_drv.stage_write(stage, SREG_TERN_KEY, 32'd21);
+  tb.u_drv.rd_expect(tb.u_drv.stage_addr(stage, SREG_TERN_RANGE), 32'h0001_1478);
+  tb.u_drv.stage_write(stage, SREG_TERN_KEY, 32'd4);
+  tb.u_drv.flip(NUM_STAGES'(1) << stage);
+  tb.u_drv.rd_expect(tb.u_drv.stage_addr(stage, SREG_TERN_RANGE), 32'h0001_1478);
+  tb.u_drv.rd_model(tb.u_drv.stage_addr(stage, SREG_TERN_RANGE));
   bd_check_errors();
   finish(0);
 endtask
