@@ -126,7 +126,8 @@ model's count. Programs are loaded through AXI4-Lite only.
        clock of its clear, a bad read and a bad write answered in one clock
        (started apart by the difference of their answer times alone, and
        taken together after both ready signals were held low until both
-       answers waited), ``BAD_ACCESS`` saturation
+       answers waited), ``BAD_ACCESS`` saturation; partial strobes on
+       ``TERN_RANGE`` and writes to its read-only ``clipped`` bit ignored
    * - ``top_sat_refused``, ``top_sat_unclaimed``, ``top_sat_bad_cmd``,
        ``top_sat_ports``
      - each global error counter driven 65,538 times as fast as its port
@@ -178,7 +179,8 @@ model's count. Programs are loaded through AXI4-Lite only.
        (unclaimed, zero data, no row changed), and reads and writes at both
        ends of every banked register range and at the unused word of each
        gateway compare, with ``ERR_STATUS`` and the error counters against
-       the model
+       the model; ``TERN_RANGE`` and the word after it, and ``clipped`` read
+       back across two flips with chaining that differs between the banks
    * - ``top_write_order``
      - writes that meet on one container: the VLIW slot, both SALU outputs
        and the meter color in one stage, a VLIW slot under one SALU output, a
@@ -374,7 +376,9 @@ random, with the gateway table always first.
        index has no peak burst and is always red, and that of the second has
        full buckets at the highest rates and is always green
    * - ternary, 1 to 20 key bytes
-     - an entry that matches the whole key of one flow that reaches it
+     - an entry that matches the whole key of one flow that reaches it; in
+       every program one of the two ternary goal tables gets a region with
+       room below it and a matching entry below the region
    * - ternary, 21 to 40 key bytes (chained)
      - a chained pair that matches the whole key of one flow that reaches it
    * - exact with ternary on miss
@@ -417,6 +421,18 @@ are the flows as drawn (62 %), flows with one byte or the length changed
      - an action that uses a SALU, or the counter
    * - meter green, meter red
      - a meter color
+   * - ternary region skip
+     - a ternary lookup in which an entry outside the region of the
+       packet's bank would have won over the whole table
+
+About half of the ternary tables get a region: the whole table, a part of
+it, a region cut at the end or, for a chained table that holds no goal, a
+region wholly past the last pair. 55 % of the entries are placed inside the
+region. The other bank of a flipping stage gets a region of its own, often
+the part just past the first one, flips sometimes rewrite the shadow region,
+and entry writes under traffic aim at either bank's region. The two banks of
+a stage keep the same key length, so a flip between a chained and an
+unchained region is left to ``top_ternary_flip``.
 
 The planning model runs the settings of the first phase (first table, parse
 depth and dependencies), and the second phase draws new ones. It sees neither
@@ -734,13 +750,16 @@ Unit benches
    * - ``mem_*``
      - the RAM wrappers in the flop and macro builds against an array model
    * - ``model``
-     - the reference model against hand-computed values
+     - the reference model against hand-computed values, the ternary region
+       among them (its edges, count 0, regions cut at 256 entries and 128
+       pairs, a region wholly past the last pair, the region and chaining of
+       each bank across flips, and ``clipped`` from the shadow bank)
    * - ``layout``
      - every offset, field, code and size of the register header against
        the packages and against the numbers that the interface specification
        gives, with field positions found by packing one field as ones; the
-       header may define no name that the bench leaves uncompared. All 241
-       names of the header are compared in 848 items. Where the packages hold
+       header may define no name that the bench leaves uncompared. All 244
+       names of the header are compared in 855 items. Where the packages hold
        no field for a register (the parser entry word numbers, ``IN_FLIGHT``,
        ``STAGE_STATUS``, the width and reset value of the digest ``RATE`` and
        ``BURST``), the header is compared with the specification alone
