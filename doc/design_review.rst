@@ -7,7 +7,8 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added the cases
 marked R2, and a fault found during design is marked D. The rework of the
 read-modify-write loops and the registered stage boundary were reviewed the
-same way, and their cases are marked L and B. The table keeps each
+same way, and their cases are marked L and B, as was the banked ternary
+region, whose cases are marked T. The table keeps each
 failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
@@ -421,15 +422,73 @@ failing case, its severity, the fix, and the test or run that covers it.
        the full list only.
    * - D-13
      - Found against the requirements. A flip retargets a whole exact or
-       keyless table, but the 256 ternary entries of a stage have no banked
-       region and every lookup searches all of them, so a flip cannot move a
-       stage from one ternary table to another.
+       keyless table, but the 256 ternary entries of a stage had no banked
+       region and every lookup searched all of them, so a flip could not move
+       a stage from one ternary table to another.
      - missing feature
-     - Open. The fix planned is a banked register that gives the entries a
-       lookup searches, decoded per bank into a registered entry mask that
-       meets the entry's valid bit at the compare, so the compare and encoder
-       paths keep their depth. It is not in the design yet.
-     - None yet: a flip between two ternary tables in disjoint regions of one
-       stage under back-to-back traffic, every packet checked against the
-       model, is the test the fix needs, with the stage's synthesis, layout
-       and a full regression after it.
+     - A banked register ``TERN_RANGE`` gives the first entry (or chained
+       pair) and the count that a lookup searches, 0 being the whole table.
+       Each bank's range and chaining are decoded into an entry mask in a
+       register, and the packet's bank selects the mask that gates the match
+       vector ahead of the encoder, so the compare clock gains no adder or
+       comparator and the stage keeps its latency.
+     - ``ternary`` unit bench (regions at the edges, matches just outside,
+       banks alternating every clock); ``make formal`` (``pzl_ternary``,
+       ``a_tern_region_hit``, ``a_tern_region_miss`` and ``a_tern_lowest``,
+       proved by induction at 4 entries); ``top_ternary_flip`` (48 flips
+       between a chained and an unchained table under back-to-back traffic,
+       every packet checked against the model); ``top_random_program``
+       (regions drawn); mutant rows M100 to M103; ``make synth``,
+       ``make pnr-pzl_ternary`` and ``make regress`` on the new RTL (see the
+       README).
+   * - T1
+     - The bound checker of the ternary block follows one entry and requires
+       a hit at or below it whenever it matches. With a region that starts
+       at entry 64 and entries 0 to 63 still valid from the old table, a
+       lookup rightly hits entry 64, and the checker fails whenever it
+       follows one of the lower entries.
+     - false failure
+     - The checker counts a match only inside the region of the lookup's
+       bank, and two properties were added: no hit outside the region, and
+       no miss while a valid entry inside it matches.
+     - ``make formal`` (``pzl_ternary``); ``ternary`` unit bench;
+       ``top_ternary_flip_sva`` in ``make regress``.
+   * - T2
+     - The mask of a bank is registered, so it trails a write of that bank's
+       ``TERN_RANGE`` or ``TERN_KEY`` by one clock. A lookup of the bank in
+       that clock would be gated by the old region.
+     - none found
+     - No change. Ring writes reach the shadow bank only. The write is held
+       while a flip of the stage is outstanding, and a flip command is taken
+       only after the write's response, so the marker reaches the stage at
+       least 37 clocks after the mask has followed. The assertion
+       ``a_region_current`` of the ternary block checks every lookup's mask
+       against its bank's current settings.
+     - Every simulation with the block (``a_region_current``);
+       ``top_ternary_flip`` (a region write held behind a flip).
+   * - T3
+     - An unchained region always holds at least one entry, so a bank of an
+       exact-with-ternary table cannot be given an empty ternary table by
+       its range alone, and ``clipped`` depends on the key length, which a
+       later ``TERN_KEY`` write can change.
+     - specification
+     - The specification states how a bank is given no ternary entry (match
+       kind exact or keyless, or a region of invalid entries), that a
+       chained region starting past the last pair is empty, and that
+       ``clipped`` is computed at the read from the shadow bank's range and
+       key length.
+     - ``top_ternary_flip`` (a region past the last pair, ``clipped`` after
+       a key-length change); ``top_table_bounds``; ``model`` unit bench.
+   * - T4
+     - The rule that software keeps every exact key in at most one place
+       contradicted a retarget, in which a key of both tables sits in the
+       row ranges of both banks. The clock in which a ring write held by a
+       flip is sent, and the order against a read in that clock, were not
+       stated.
+     - specification
+     - The rule applies to the rows and stash that one bank's lookup reads.
+       A held write is sent in the first clock in which
+       ``STATUS.flip_pending`` reads 0, and a read whose address handshake
+       comes in that clock goes first.
+     - ``top_flip`` (exact tables in disjoint row ranges); the order of a
+       read and a released held write in the same clock has no test.
