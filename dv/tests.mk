@@ -90,6 +90,7 @@ TEST.top_table_meet := $(TOP_FILES) tb 1 -initreg random:1 +TEST=table_meet +see
 TEST.top_spec_timing := $(TOP_FILES) tb 71 -initreg random:71 +TEST=spec_timing +seed=71
 TEST.top_spec_rules := $(TOP_FILES) tb 72 -initreg random:72 +TEST=spec_rules +seed=72
 TEST.top_ternary_flip := $(TOP_FILES) tb 73 -initreg random:73 +TEST=ternary_flip +seed=73
+TEST.top_held_release := $(TOP_FILES) tb 74 -initreg random:74 +TEST=held_release +seed=74
 
 # the formal checkers of dv/sva bound into the whole top, for every test above
 TOP_SVA_FILES := dv/tb/top_sva_tb.f

@@ -672,6 +672,7 @@ module pzl_test
   `include "pzl_test_spec_timing.svh"
   `include "pzl_test_spec_rules.svh"
   `include "pzl_test_ternary_flip.svh"
+  `include "pzl_test_held_release.svh"
 
   initial begin
     bit found;
@@ -715,6 +716,7 @@ module pzl_test
         if (!found) dispatch_spec_timing(test_name, found);
         if (!found) dispatch_spec_rules(test_name, found);
         if (!found) dispatch_ternary_flip(test_name, found);
+        if (!found) dispatch_held_release(test_name, found);
         if (!found) begin
           $error("test: unknown test %s", test_name);
           $finish;
