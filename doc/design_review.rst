@@ -490,5 +490,6 @@ failing case, its severity, the fix, and the test or run that covers it.
        A held write is sent in the first clock in which
        ``STATUS.flip_pending`` reads 0, and a read whose address handshake
        comes in that clock goes first.
-     - ``top_flip`` (exact tables in disjoint row ranges); the order of a
-       read and a released held write in the same clock has no test.
+     - ``top_flip`` (exact tables in disjoint row ranges);
+       ``top_held_release`` (reads from *R* - 4 to *R* + 3 around the
+       release of a held write, in the full list).

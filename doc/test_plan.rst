@@ -173,6 +173,17 @@ model's count. Programs are loaded through AXI4-Lite only.
        packet must equal the model with whole old or whole new entries, both
        versions must be seen, and the change must show within 20 clocks of
        the write's answer; two seeds
+   * - ``top_held_release``
+     - a flip of one stage followed in the next clock by a ring write of
+       ``TERN_RANGE``, ``NEXT_TABLE`` or the last SALU operand register,
+       which the flip holds, and one ring read of the same register per flip
+       with its address handshake at one clock from *R* - 4 to *R* + 3,
+       where *R* is *S* + *L* - 6 (24 flips); a read before *R* returns one
+       of the two shadow banks and never the held value, a read at *R* the
+       shadow after the flip and a read after *R* the held value, all three
+       from the model; every ring response 17 clocks after its send clock, a
+       read at or before *R* sent ahead of the held write; ``STATUS`` busy
+       and flip pending polled from *R* - 6 to *R* + 1
    * - ``top_table_bounds``
      - one stage without traffic: the last row of every table written and
        read back, a write and a read at the first address past the end
@@ -460,8 +471,8 @@ change to the RTL of a stage or the parser.
 
 ``top_write_order``, ``top_control_status``, ``top_ring_free_order``,
 ``top_digest_drops``, ``top_digest_head``, ``top_reentry``,
-``top_reentry_clear``, ``top_clear_lost``, ``top_spec_timing`` and
-``top_spec_rules`` are in the full list only. Each takes 55 to 140 s of processor time, of which the
+``top_reentry_clear``, ``top_clear_lost``, ``top_spec_timing``,
+``top_spec_rules`` and ``top_held_release`` are in the full list only. Each takes 55 to 140 s of processor time, of which the
 initialization alone is about 55 s, so they are kept out of the CI list.
 
 A CI-length variant is the same test and seed with less traffic or fewer
