@@ -46,7 +46,9 @@ header `sw/pzl_regs.h`.
   latency fixed by the program. A change of dependency or parse depth is taken
   only with the pipeline idle, and the header port stays not ready until the
   change has reached every stage and the parser.
-- Double-banked stage configuration with flips that retarget a whole table.
+- Double-banked stage configuration with flips that retarget a whole table:
+  exact tables by row ranges and a stash per bank, ternary tables by a
+  region of entries per bank, keyless tables by their miss action.
 - Deparser with a 128-entry emit program and the metadata word; digests of 8
   types with a token-bucket limiter and a 16-record FIFO.
 - AXI4-Lite control port with indirect table access, posted writes, reads and
@@ -96,13 +98,13 @@ load and the time of each target. The tools it calls are described in
 | Latency over the programs of `top_dependencies` | constant per program, 160 or less | 48 (shallow, stages 1 to 11 none) to 156 (deep, all match), each equal to the formula for every packet | `make test` (`top_dependencies`) |
 | Ternary commits under full traffic, 12 stages | one per 64 clocks, no torn lookup | 368 commits (chained and unchained) at 13.1 clocks each on average and at most 49, 0 torn lookups in 5,213 packets | `make test` (`top_ternary_commit`) |
 | Parse entry commits and emit writes under back-to-back traffic | every packet uses whole entries | 2,256 commits and 750 emit writes over two seeds, 168,447 packets, each equal to the model under whole old or whole new entries | `make regress` (`top_parser_rewrite`, `top_parser_rewrite_s2`) |
-| Stage 0 at 2.778 ns, slow corner | met | met with 15 ps by the layout estimate, on the path from the action-input tap register to its stage-bus port; 1,582,281 cells, 177,156 registers; proved equal | `make synth` (stage step) |
-| Stages 1 to 11 (one netlist, the stage index a tied input) | met | met with 5 ps, on a path inside the meter; the stage-bus outputs keep 21 ps; 1,250,338 cells, 177,190 registers; proved equal | `make synth` (stage-1 step) |
+| Stage 0 at 2.778 ns, slow corner | met | met with 9.9 ps by the layout estimate, from a stateful ALU's RAM read-row register to its predicate register; the stage-bus outputs keep 12.8 ps; 1,586,448 cells, 177,699 registers; proved equal | `make synth` (stage step) |
+| Stages 1 to 11 (one netlist, the stage index a tied input) | met | met with 9.2 ps, on a path inside a stateful ALU; the stage-bus outputs keep 18.6 ps; 1,268,374 cells, 177,724 registers; proved equal | `make synth` (stage-1 step) |
 | Stage-to-stage path, stage netlists joined at the bus | one period, less a 200 ps wire allowance | 1,565 ps to spare (stage 0 to 1) and 1,564 ps (stage 1 to 2), on the configuration ring; every stage-bus path 1,636 ps or more. Joined netlists buffered for pin load, with zero-length wires and ideal clocks | `make boundary-timing` |
 | Parser engine | met | met with 8 ps; 279,495 cells, 13,496 registers; proved equal at its default parameters | `make synth` |
-| Parser entry store | met | met with 2 ps; 377,563 cells, 100,172 registers; proved equal | `make synth` |
+| Parser entry store | met | met with 2.1 ps; 377,563 cells, 100,172 registers; proved equal | `make synth` |
 | Rest of the top (stages and parser units as black boxes) | met | met with 5 ps, from a parser engine's output (a black box, taken to arrive at 0.4 of the period) into the parser's tail register; 1,058,638 cells, 153,729 registers; proved equal | `make synth` (top step) |
-| SALU, meters, counters, ternary block alone | met | met with 20, 1, 24 and 74 ps; each proved equal | `make synth-unit U=...` |
+| SALU, meters, counters, ternary block alone | met | met with 20, 1, 24 and 101 ps (the ternary block on its entry write path, with the region mask); each proved equal | `make synth-unit U=...` |
 | Layout of every unit, both corners, routed netlist proved equal | every unit | 14 of 14 units meet every figure, from one clean-clone run (see Layout) | `make pnr` |
 | Gate level | every routed unit passes its bench; one top-level test with a netlist, every control output known after reset | 13 routed units pass their benches; `top_l2l3` with the netlist of stages 1 to 11 in stage 2 passes with every control output known (see Layout) | `make gate`, `make gate-top` |
 | Formal proofs | every property proved, bounded depth stated | 11 jobs: the AXI4-Lite slave, digest FIFO, digest stream, ingress, ternary encoder, ternary block (4 entries, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
@@ -111,11 +113,10 @@ load and the time of each target. The tools it calls are described in
 | Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | 33 minutes (1,960 s) from a clean clone of commit abc5ef1, all targets passing: lint 139 s, elab 3 s, test 340 s (66 passed), coverage 952 s (65 passed, the figures of the coverage row), formal 94 s (11 of 11 proved), mutants 432 s (91 killed, 6 proved, 1 waived). The machine was otherwise idle but for the last seconds of an earlier run at the start | `.ci/run` |
 | Whole CI run limited to 2 cores | 105 minutes | 92 minutes (5,538 s) from a clean clone of commit 37cd80c under `taskset -c 0,1`, all targets passing: lint 145 s, elab 4 s, test 1,412 s (66 passed), coverage 2,500 s (65 passed), formal 207 s (11 of 11 proved), mutants 1,270 s (91 killed, 6 proved, 1 waived). Other work ran on the remaining six cores, kept off these two | `.ci/run` under `taskset -c 0,1` |
 
-The synthesis rows come from one `make synth` in a clean clone (exit status
-0, 2,881 s, interrupted once during the stage-0 step and resumed in the
-same folder), whose top step ran again after the change to the ingress
-(686 s, proved equal); the stage and parser rows are the same figures as
-before, from the same RTL.
+The synthesis rows come from one `make synth` in a clean clone of commit
+3481f4b (exit status 0, 3,470 s, every step proved equal), whose RTL differs
+from the current RTL in one comment line of `pzl_cfg_pkg`. The ternary
+block alone ran with `make synth-unit U=pzl_ternary` on the current RTL.
 
 Synthesis margins are the synthesis tool's own estimate of the layout. The
 tool spends spare time on area, so a margin of a few picoseconds is what it
@@ -158,7 +159,7 @@ are in ps, and the area includes the RAM macros.
 | Ingress (`pzl_ingress`) | full | 17,041 / 34,607 | 3,749 | 1,414.2 | 43.0 | 1,521.3 | 5.3 | 0 | 0 | proved |
 | Gateway (`pzl_gateway`) | full | 26,140 / 34,172 | 2,927 | 1,190.3 | 27.1 | 1,706.8 | 8.1 | 0 | 0 | proved |
 | Stage decode (`pzl_stage_decode`) | full | 4,823 / 23,091 | 2,177 | 777.3 | 45.7 | 1,085.2 | 5.2 | 0 | 0 | proved |
-| Ternary block (`pzl_ternary`) | 16 of 256 entries | 26,693 / 49,716 | 5,678 | 1,505.7 | 45.7 | 1,857.3 | 5.6 | 0 | 0 | proved |
+| Ternary block (`pzl_ternary`) | 16 of 256 entries | 26,953 / 54,053 | 6,129 | 1,458.3 | 55.4 | 1,835.4 | 5.7 | 0 | 0 | proved |
 | Stateful ALU (`pzl_salu`) | full | 14,888 / 28,664 | 20,892 | 100.3 | 90.3 | 1,227.5 | 17.7 | 0 | 0 | proved |
 | Meters (`pzl_meter`) | full | 9,794 / 19,863 | 11,271 | 367.6 | 75.6 | 1,391.0 | 10.6 | 0 | 0 | proved |
 | Exact match (`pzl_exact`) | full | 11,029 / 40,555 | 60,266 | 499.4 | 100.4 | 1,086.5 | 16.0 | 0 | 0 | proved |
@@ -260,7 +261,7 @@ Checks that are partial:
   plan's Mutants section). No rows were drawn for the stage index as a strap
   input or for the reduced-size parameters of the parser, deparser, digest
   and VLIW.
-- `top_random_program` builds each of its twelve required results into the
+- `top_random_program` builds each of its thirteen required results into the
   program it draws and confirms them on the planning model before loading,
   drawing again if one is missing, and sends 10 % of packets along flows
   that reach a goal. Control operations under traffic, timestamps and SALU
@@ -288,7 +289,7 @@ Weaknesses and limits:
   that the output budget assumes; this matters only where another unit's
   port feeds such a pin directly.
 - Thin synthesis margins: the meter alone has 1 ps on its refill path, the
-  parse entry store 2 ps, stages 1 to 11 5 ps inside the meter, and the rest
+  parse entry store 2 ps, stages 1 to 11 9 ps inside a stateful ALU, and the rest
   of the top 5 ps from a parser engine output that synthesis takes to arrive
   at 0.4 of the period (it leaves a register at about 192 ps).
 - The stage-to-stage figure uses no placed wires; the 200 ps allowance
@@ -329,7 +330,7 @@ Weaknesses and limits:
   looks for a make file that was never written.
 - The reference model and the tests take field layouts from the RTL
   packages. The `layout` bench checks the packages and the register header
-  against every number the specification gives (848 items), so the tests'
+  against every number the specification gives (855 items), so the tests'
   layouts rest on that bench.
 - The top-level scoreboard steps the reference model from the parser's input
   slot inside the block, not from the ports alone. Because it matches digest
@@ -362,3 +363,11 @@ Behaviour that the specification states and a user may not expect:
 - A reset cuts a digest record being sent, without `tlast`.
 - `RATE` and `BURST` apply one clock after the write's response; every other
   ring register has its new value before it.
+- An unchained ternary region always holds at least one entry, so a bank
+  that must see no ternary entry uses match kind exact or keyless, or a
+  region of invalid entries. A chained region that starts past the last
+  pair is empty.
+- `TERN_RANGE.clipped` is computed when it is read, from the shadow bank's
+  range and key length, so a later `TERN_KEY` write can change it.
+- Ternary entries are shared by both banks, so an entry write inside the
+  active region takes effect for traffic at once, in stream order.
