@@ -116,7 +116,9 @@ load and the time of each target. The tools it calls are described in
 The synthesis rows come from one `make synth` in a clean clone of commit
 3481f4b (exit status 0, 3,470 s, every step proved equal), whose RTL differs
 from the current RTL in one comment line of `pzl_cfg_pkg`. The ternary
-block alone ran with `make synth-unit U=pzl_ternary` on the current RTL.
+block alone ran with `make synth-unit U=pzl_ternary` on the current RTL. The
+stateful ALU, meter and counter rows are from earlier runs of the same RTL of
+those units, before the region was added to the packages.
 
 Synthesis margins are the synthesis tool's own estimate of the layout. The
 tool spends spare time on area, so a margin of a few picoseconds is what it
