@@ -100,7 +100,7 @@ load and the time of each target. The tools it calls are described in
 | Parse entry commits and emit writes under back-to-back traffic | every packet uses whole entries | 2,256 commits and 750 emit writes over two seeds, 168,447 packets, each equal to the model under whole old or whole new entries | `make regress` (`top_parser_rewrite`, `top_parser_rewrite_s2`) |
 | Stage 0 at 2.778 ns, slow corner | met | met with 9.9 ps by the layout estimate, from a stateful ALU's RAM read-row register to its predicate register; the stage-bus outputs keep 12.8 ps; 1,586,448 cells, 177,699 registers; proved equal | `make synth` (stage step) |
 | Stages 1 to 11 (one netlist, the stage index a tied input) | met | met with 9.2 ps, on a path inside a stateful ALU; the stage-bus outputs keep 18.6 ps; 1,268,374 cells, 177,724 registers; proved equal | `make synth` (stage-1 step) |
-| Stage-to-stage path, stage netlists joined at the bus | one period, less a 200 ps wire allowance | 1,565.5 ps to spare (stage 0 to 1) and 1,565.9 ps (stage 1 to 2), on the configuration ring; the next worst endpoints, in the stateful ALUs' input registers, keep 1,570 ps. Joined netlists buffered for pin load, with zero-length wires and ideal clocks | `make boundary-timing` |
+| Stage-to-stage path, stage netlists joined at the bus | one period, less a 200 ps wire allowance | 1,565.5 ps to spare (stage 0 to 1) and 1,565.9 ps (stage 1 to 2), on the configuration ring; the next worst endpoint keeps 1,570 ps. Joined netlists buffered for pin load, with zero-length wires and ideal clocks | `make boundary-timing` |
 | Parser engine | met | met with 8 ps; 279,495 cells, 13,496 registers; proved equal at its default parameters | `make synth` |
 | Parser entry store | met | met with 2.1 ps; 377,563 cells, 100,172 registers; proved equal | `make synth` |
 | Rest of the top (stages and parser units as black boxes) | met | met with 5 ps, from a parser engine's output (a black box, taken to arrive at 0.4 of the period) into the parser's tail register; 1,058,638 cells, 153,729 registers; proved equal | `make synth` (top step) |
