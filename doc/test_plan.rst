@@ -1403,6 +1403,15 @@ waived and known open rows apart, with their counts, the time of each row and
 of the whole run, and fails on a survivor, a proof that fails or gives no
 answer, or a row it could not judge.
 
+M100 to M103 were drawn (``--since``) on the lines that the ternary region
+added. The draw found candidate lines only in the region mask of
+``pzl_ternary.sv`` and in the ``clipped`` function of ``pzl_cfg_pkg``, since
+the stage's new register decode and wiring hold no operator of the list.
+M100 and M101 are killed by the ``ternary`` bench and M103 by
+``top_ternary_flip``. M102 widens the loop of the region mask function by
+one entry, whose mask bit falls past the end of the mask, and is proved on
+``pzl_ternary`` with its two entry banks, encoder and RAM as black boxes.
+
 M52 is proved on ``pzl_stage_state`` with the two SALUs, the counter and the
 meter as black boxes. The same proof applied to M51, whose container compare
 sits on the next line, ends with the laid-over outputs different, so the
