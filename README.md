@@ -152,7 +152,8 @@ unrouted net, a routing DRC violation or a missing proof. RAMs are the
 platform's macros. No timing exception is used beyond the SDC's false path
 from the reset port. Every row below was measured with the current port
 budgets (minimum input delay 80 ps, minimum output delay -62 ps) by one
-`make pnr` from a clean clone (2,156 s on four cores, exit status 0); slacks
+`make pnr` from a clean clone of commit 3481f4b, whose RTL differs from the
+current RTL in one comment line (2,590 s on four cores, exit status 0); slacks
 are in ps, and the area includes the RAM macros.
 
 | Unit | Size | Cells (synthesis / routed) | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | DRC | Equivalence |
@@ -160,7 +161,7 @@ are in ps, and the area includes the RAM macros.
 | Control unit (`pzl_csr`) | full | 5,981 / 10,533 | 1,088 | 312.5 | 25.7 | 439.2 | 6.6 | 0 | 0 | proved |
 | Ingress (`pzl_ingress`) | full | 17,041 / 34,607 | 3,749 | 1,414.2 | 43.0 | 1,521.3 | 5.3 | 0 | 0 | proved |
 | Gateway (`pzl_gateway`) | full | 26,140 / 34,172 | 2,927 | 1,190.3 | 27.1 | 1,706.8 | 8.1 | 0 | 0 | proved |
-| Stage decode (`pzl_stage_decode`) | full | 4,823 / 23,091 | 2,177 | 777.3 | 45.7 | 1,085.2 | 5.2 | 0 | 0 | proved |
+| Stage decode (`pzl_stage_decode`) | full | 4,833 / 23,245 | 2,190 | 844.5 | 47.0 | 1,116.3 | 5.1 | 0 | 0 | proved |
 | Ternary block (`pzl_ternary`) | 16 of 256 entries | 26,953 / 54,053 | 6,129 | 1,458.3 | 55.4 | 1,835.4 | 5.7 | 0 | 0 | proved |
 | Stateful ALU (`pzl_salu`) | full | 14,888 / 28,664 | 20,892 | 100.3 | 90.3 | 1,227.5 | 17.7 | 0 | 0 | proved |
 | Meters (`pzl_meter`) | full | 9,794 / 19,863 | 11,271 | 367.6 | 75.6 | 1,391.0 | 10.6 | 0 | 0 | proved |
