@@ -1381,6 +1381,39 @@ module tb
     look_twice(k, b);
   endtask
 
+  // a block cut down for layout: matches just below and just above a region of two units,
+  // the lower one the lowest raw match, and the unit inside winning, then missing; two
+  // matches in a region at unit 0, and the last unit alone
+  task automatic phase_region_small();
+    pool_key_t k;
+    logic b;
+    repeat (DRAIN_CLOCKS) step(idle_req());
+    for (int unsigned e = 0; e < ENTRIES; e++) step(ctrl_req(REQ_CLEAR, 1'b0, e, '0));
+    for (int ch = 0; ch < 2; ch++) begin
+      b = rand64();
+      set_region(b, region_of(ch[0], 2, 2));
+      k = region_key(ch[0]);
+      put_unit(ch[0], 1, k);
+      put_unit(ch[0], 4, k);
+      put_unit(ch[0], 3, k);
+      look_twice(k, b);
+      put_unit(ch[0], 3, k, 1'b0);
+      look_twice(k, b);
+      b = rand64();
+      set_region(b, region_of(ch[0], 0, 2));
+      k = region_key(ch[0]);
+      put_unit(ch[0], 1, k);
+      put_unit(ch[0], 0, k);
+      look_twice(k, b);
+      b = rand64();
+      set_region(b, region_of(ch[0], units_of(ch[0]) - 1, 1));
+      k = region_key(ch[0]);
+      put_unit(ch[0], units_of(ch[0]) - 2, k);
+      put_unit(ch[0], units_of(ch[0]) - 1, k);
+      look_twice(k, b);
+    end
+  endtask
+
   task automatic phase_region();
     pool_key_t k;
     pool_key_t kc;
@@ -1561,7 +1594,10 @@ module tb
     phase_priority();
     phase_chained();
     phase_interleave();
-    phase_region();
+    // the directed region cases place units by the full table's indices, so a block cut
+    // down for layout takes its regions from the random part only
+    if (ENTRIES >= 64) phase_region();
+    else phase_region_small();
     phase_random(random_clocks);
     phase_final_reads();
 
