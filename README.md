@@ -106,10 +106,10 @@ load and the time of each target. The tools it calls are described in
 | Rest of the top (stages and parser units as black boxes) | met | met with 5 ps, from a parser engine's output (a black box, taken to arrive at 0.4 of the period) into the parser's tail register; 1,058,638 cells, 153,729 registers; proved equal | `make synth` (top step) |
 | SALU, meters, counters, ternary block alone | met | met with 20, 1, 24 and 101 ps (the ternary block on its entry write path, with the region mask); each proved equal | `make synth-unit U=...` |
 | Layout of every unit, both corners, routed netlist proved equal | every unit | 14 of 14 units meet every figure, from one clean-clone run (see Layout) | `make pnr` |
-| Gate level | every routed unit passes its bench; one top-level test with a netlist, every control output known after reset | 13 routed units pass their benches; `top_l2l3` with the netlist of stages 1 to 11 in stage 2 passes with every control output known (see Layout) | `make gate`, `make gate-top` |
-| Formal proofs | every property proved, bounded depth stated | 11 jobs: the AXI4-Lite slave, digest FIFO, digest stream, ingress, ternary encoder, ternary block (4 entries, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
+| Gate level | every routed unit passes its bench; one top-level test with a netlist, every control output known after reset | 13 routed units pass their benches and the control unit's reset bench; `top_l2l3` with the netlist of stages 1 to 11 in stage 2 passes with every control output known (see Layout) | `make gate`, `make gate-top` |
+| Formal proofs | every property proved, bounded depth stated | 11 jobs: the AXI4-Lite slave, digest FIFO, digest stream, ingress, ternary encoder, ternary block (4 entries and a free region per bank, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
 | Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,229 of 2,244 lines (99.3 %) and 594 of 601 branches (98.8 %) over the 65 runs of the CI list in Verilator (all but its checker-bound copy), all passing, and 28 of 28 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). Same figures in the clean-clone two-core CI run of commit 37cd80c | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most 2 waived | 98 rows: 91 killed, 6 proved equivalent by eqy (M11, M46, M52, M54, M70, M92), 1 waived (M97, see Known issues); 1,270 s on two cores | `make mutants` (in the two-core `.ci/run`) |
+| Mutants | every row killed or proved equivalent, at most 2 waived | 102 rows: 94 killed, 7 proved equivalent by eqy (M11, M46, M52, M54, M70, M92, M102), 1 waived (M97, see Known issues) | `make mutants` (in `.ci/run`) |
 | Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | 33 minutes (1,960 s) from a clean clone of commit abc5ef1, all targets passing: lint 139 s, elab 3 s, test 340 s (66 passed), coverage 952 s (65 passed, the figures of the coverage row), formal 94 s (11 of 11 proved), mutants 432 s (91 killed, 6 proved, 1 waived). The machine was otherwise idle but for the last seconds of an earlier run at the start | `.ci/run` |
 | Whole CI run limited to 2 cores | 105 minutes | 92 minutes (5,538 s) from a clean clone of commit 37cd80c under `taskset -c 0,1`, all targets passing: lint 145 s, elab 4 s, test 1,412 s (66 passed), coverage 2,500 s (65 passed), formal 207 s (11 of 11 proved), mutants 1,270 s (91 killed, 6 proved, 1 waived). Other work ran on the remaining six cores, kept off these two | `.ci/run` under `taskset -c 0,1` |
 
@@ -197,10 +197,12 @@ the stage decode, which has no bench of its own, under its own unit bench,
 with the kit's cell models, no timing and every register unknown at the
 start, plus a reset bench of the control unit. A unit laid out at reduced
 sizes runs its bench at those sizes (the test plan lists what each reduced
-bench leaves out). Every run passed. The ingress, counters and exact match
-netlists of the clean-clone `make pnr` above ran again under their benches
-(the gate rule of each, from the same build); the others ran on the
-netlists of their earlier layout from the same RTL:
+bench leaves out). `make gate` ran on the netlists of the clean-clone
+`make pnr` above (216 s). Twelve runs passed there; the exact match and
+ternary benches failed because that clone's benches predate the region
+register (the exact bench took offset 0x028 as unused, and the ternary
+bench left the region ports open). With the current benches both netlists
+pass under the same gate rule:
 
 | Netlist | Result |
 | --- | --- |
@@ -215,10 +217,10 @@ netlists of their earlier layout from the same RTL:
 
 `make gate-top` puts one stage's synthesized netlist in place of that stage's
 RTL in a top-level test, with the rest of the block in RTL, from unknown
-state through reset. With the current netlist of stages 1 to 11 (1,250,338
+state through reset. With the current netlist of stages 1 to 11 (1,268,374
 cells) in stage 2, which holds the IPv4 route table, `top_l2l3` passed: 3,000
 packets compared with no mismatch and every control output known in all
-14,944 clocks after reset (212 s). An earlier run with the stateful ALU's
+14,944 clocks after reset (557 s on a loaded machine). An earlier run with the stateful ALU's
 netlist in stage 0 passed as well (494 s, 2.3 GB). The whole
 block at gate level, about 18 million cells, has not been simulated.
 
