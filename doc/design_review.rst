@@ -425,7 +425,7 @@ failing case, its severity, the fix, and the test or run that covers it.
        keyless table, but the 256 ternary entries of a stage had no banked
        region and every lookup searched all of them, so a flip could not move
        a stage from one ternary table to another.
-     - missing feature
+     - requirement
      - A banked register ``TERN_RANGE`` gives the first entry (or chained
        pair) and the count that a lookup searches, 0 being the whole table.
        Each bank's range and chaining are decoded into an entry mask in a

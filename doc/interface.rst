@@ -7,7 +7,7 @@ It takes one packet header slice per clock, parses it into a packet header
 vector (PHV), runs it through 12 match-action stages, and hands the edited
 header and a 512-bit metadata word to the traffic manager (TM). Learn and
 digest records leave on an AXI4-Stream port. Software programs the block
-through one AXI4-Lite slave.
+through one AXI4-Lite slave. This document specifies release 1.0 of the block.
 
 The block has one clock, ``i_clk`` (360 MHz), and one synchronous reset,
 ``i_rst_n``, asserted low. Every port is sampled and driven on the rising
@@ -19,8 +19,6 @@ register offset seen at the ports and in the registers is given in this
 document. The packages ``pzl_pkg``, ``pzl_phv_pkg`` and ``pzl_cfg_pkg`` and
 the C register header implement them, and where one of them differs from this
 document, this document is right.
-
-This document states what is seen at the ports.
 
 Ports
 =====
@@ -528,8 +526,8 @@ Ternary match
 
 The ternary key is 320 bits. Key byte *j* (bits ``8j+7:8j``) is PHV byte
 ``TERN_KEY_SEL[j]`` for *j* below ``TERN_KEY.len`` and zero above it. A length
-above 40 counts as 40. The low half of the key is bits 159:0 (bytes 0 to 19)
-and the high half bits 319:160 (bytes 20 to 39).
+above 40 reads back as written and counts as 40. The low half of the key is
+bits 159:0 (bytes 0 to 19) and the high half bits 319:160 (bytes 20 to 39).
 
 The ternary block holds 256 entries of a 160-bit value, a 160-bit mask and a
 valid bit, with action fields (``tern_action_t``: action id, action-data
@@ -546,25 +544,26 @@ its action fields are those of entry 2\ *p*.
 
 A lookup compares only the entries inside the *region* of the bank that the
 packet carries through the stage, set by ``TERN_RANGE`` of that bank. The
-region is counted in entries for an unchained table and in chained entries
-(pairs) for a chained one, whether the table is chained being decided by
-``TERN_KEY.len`` of the same bank. With a count *n* of 0 the region is the
-whole table, 256 entries or 128 pairs, and ``first`` is ignored. Otherwise it
-is units ``first`` to ``first`` + *n* - 1. A region that runs past the last
-entry (or the last pair) is cut there. A chained region that starts at pair
-128 or above is empty, and every lookup of that bank misses the ternary
-table. ``TERN_RANGE.clipped`` is computed when it is read, from ``first``,
-*n* and ``TERN_KEY.len`` of the shadow bank, and reads 1 when *n* is not 0
-and ``first`` + *n* exceeds 256 (unchained) or 128 (chained). Writes to it
-are ignored. A chained region covers both entries of each pair in it, so no
-chained region splits a pair. An entry outside the region never hits,
-however it matches, and the lowest matching index inside the region wins.
-After reset both banks have a count of 0, so a program that never writes
-``TERN_RANGE`` searches the whole table.
+region is counted in entries when ``TERN_KEY.len`` of the same bank makes the
+table unchained, and in pairs when it makes the table chained. A ``count`` of
+0 gives the whole table, 256 entries or 128 pairs, whatever ``first`` holds.
+Any other count gives units ``first`` to ``first`` + ``count`` - 1, cut at the
+last entry or the last pair. A chained pair in the region brings both of its
+entries. An entry outside the region never hits, however it matches. Both
+banks reset to a count of 0, which searches the whole table.
 
-An unchained region always holds at least one entry. A bank that must see no
-ternary entry uses match kind exact or keyless, or a region of invalid
-entries.
+An unchained region always holds at least one entry. A chained region with a
+count other than 0 and ``first`` of 128 or above is empty, and every lookup
+of that bank misses the ternary table. A bank that must see no ternary entry
+uses match kind exact or keyless, or a region of invalid entries.
+
+``TERN_RANGE.clipped`` reads 1 when ``count`` is not 0 and ``first`` +
+``count`` exceeds 256 for an unchained table or 128 for a chained one, and 0
+otherwise. It is not stored. A read computes it from ``first``, ``count`` and
+``TERN_KEY.len`` of the shadow bank in the clock in which the read meets the
+stage (see `Ring timing`_). A ``TERN_KEY`` write that changes whether the
+shadow bank is chained therefore changes ``clipped`` without any write to
+``TERN_RANGE``. Bit 16 of a write is ignored.
 
 Result
 ------
@@ -1485,18 +1484,23 @@ registers is made while the ingress is disabled.
 Flips
 -----
 
-The stash is addressed with its bank and is not held by a flip. Software
-prepares the stash of the bank that a flip will make active before it issues
-the flip, and a write to the active bank's stash takes effect in stream order
-like any other table write.
-
 A flip command sends a marker with a stage mask. Stages in the mask swap banks
 as the marker passes, so every packet sees either all old or all new
-configuration in each stage. The flip is outstanding until the marker reaches
+configuration in each stage. Headers accepted before the clock *S* in which
+the flip slot enters the pipeline use the old active bank in every stage of
+the mask, and headers accepted after clock *S* use the new one. A ring write
+to a banked register whose response came before the flip's ``CMD`` write was
+taken is in the bank that the flip makes active, because the slave has one
+write in flight. The flip is outstanding until the marker reaches
 the deparser. While it is outstanding, a ring write to a banked register
 (offset below ``0x800``) of a stage in the mask is held, so that software can
 write the new shadow bank immediately after issuing the flip. After a flip the
 shadow bank holds the previous configuration.
+
+The stash is addressed with its bank and is not held by a flip. Software
+prepares the stash of the bank that a flip will make active before it issues
+the flip, and a write to the active bank's stash takes effect in stream order
+like any other table write.
 
 A flip swaps the banked registers of each stage in its mask: ``TABLE_CTRL``,
 the key and hash settings, the ternary region, ``NEXT_TABLE``, ``MISS_ACTION``,
@@ -1509,13 +1513,11 @@ when the two banks use disjoint row ranges of the ways (``WAY0_ROWS`` and
 through ``MISS_ACTION`` and ``MISS_RESOURCE``, provided that the action data,
 instructions and resource indices of the new table lie where the old table
 does not reach. A ternary table is retargeted in the same way when the two
-banks' regions (``TERN_RANGE``) hold disjoint entries. Entry writes keep their
-place in the stream whether or not the entry lies in the active region, so
-software fills the shadow region under traffic and then flips. Every packet
-compares the region, key and chaining of one bank, and reads the action
-fields of an entry of that region, so it sees the whole old or the whole new
-table. This holds for a chained table too, whose halves are compared only as
-pairs of its own region.
+banks' regions (``TERN_RANGE``) hold disjoint entries. Software fills the
+shadow region with entry writes under traffic and then flips. Each packet
+uses the region, key length and chaining of one bank, and a chained table
+compares halves only as pairs inside that region. Every packet therefore sees
+the whole old or the whole new table.
 
 A ring read of a banked register or of ``STAGE_STATUS`` of a stage in the mask
 returns the old shadow bank and active bank when its AR handshake comes before
@@ -1652,13 +1654,12 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x024
      - ``TERN_KEY``
      - RW
-     - [5:0] ternary key length in bytes
+     - [5:0] ``len``, ternary key length in bytes
    * - 0x028
      - ``TERN_RANGE``
      - RW
-     - [7:0] first entry or pair, [15:8] count (0 for the whole table),
-       [16] clipped (read only, 1 when the region runs past the last entry
-       or pair)
+     - [7:0] ``first`` entry or pair, [15:8] ``count`` (0 for the whole
+       table), [16] ``clipped`` (read only)
    * - 0x040 to 0x07C
      - ``EXACT_KEY_SEL[0..15]``
      - RW
@@ -1968,7 +1969,14 @@ Requests that meet
        the write, and the new value otherwise.
    * - A ring read of a banked register or ``STAGE_STATUS`` during a flip of
        that stage
-     - The old or the new shadow bank; which one is free.
+     - The old or the new shadow bank; which one is free. ``clipped`` comes
+       from the same bank as the ``first`` and ``count`` returned with it.
+   * - A ring read of ``TERN_RANGE`` and a ring write of ``TERN_KEY`` of the
+       same stage
+     - ``clipped`` is computed from the new key length when the read's AR
+       handshake comes in a later clock than the write's later handshake,
+       and from the old one when it comes in that clock or earlier, or while
+       a flip holds the write.
    * - A ring write to a banked register under traffic
      - It reaches the shadow bank and is seen only after a flip.
    * - A ring write to a banked register during a flip of that stage
@@ -2000,10 +2008,10 @@ Requests that meet
      - Stream order, the whole entry: packets ahead see the old entry, packets
        behind it the new one, both halves of a chained entry alike, whether
        or not the entry is inside the active region.
-   * - A flip and lookups of a ternary table whose banks have disjoint
-       regions
+   * - A flip and lookups of a ternary table
      - Packets ahead of the marker search the old region with the old key
-       and chaining, packets behind it the new ones.
+       and chaining, packets behind it the new ones. An entry inside both
+       banks' regions can hit on either side of the marker.
    * - A VLIW slot, a SALU output and a meter color to one container
      - The meter color is kept over a SALU 1 output, a SALU 1 output over
        a SALU 0 output, and a SALU 0 output over the VLIW slot.
