@@ -304,6 +304,17 @@ Weaknesses and limits:
   at 0.4 of the period (it leaves a register at about 192 ps).
 - The stage-to-stage figure uses no placed wires; the 200 ps allowance
   stands for them.
+- A packet sees one bank's whole ternary table because a bank is written
+  only as the shadow bank and a flip is held until packets ahead of its
+  marker have left. The stage asserts the key length against the region
+  between the key and the compare clocks (`a_region_chained`), but no
+  assertion states that a packet's banked settings stay unchanged while it
+  is in the stage; the scoreboards of `top_ternary_flip` and the random
+  program are what would see a breach.
+- The ternary block's region select (a multiplexer on the lookup's bank for
+  each of the 256 entries and an AND into the match vector) sits in the
+  encoder's first clock. It is synthesized at full size but laid out only at
+  16 entries.
 - Synthesis warns that the reads of `i_flip_mask` and of the staging words
   in the control unit can pass the end of their arrays. Both indices are
   guarded (a stage number past the last one is never decoded as a stage, and
