@@ -311,6 +311,21 @@ Weaknesses and limits:
   assertion states that a packet's banked settings stay unchanged while it
   is in the stage; the scoreboards of `top_ternary_flip` and the random
   program are what would see a breach.
+- The scoreboard applies flips in the order it sees them at the parser's
+  input inside the block, so a flip slot placed in the wrong clock relative
+  to headers would be copied by the model in `top_ternary_flip` and the
+  random program. Only `top_spec_timing` and `top_held_release` check a
+  packet's bank against the clock of the flip at the ports, and they use no
+  ternary region. With its number of rewrites set to 0 (the default is 6),
+  one `TERN_RANGE` read of `top_ternary_flip` can fall while a flip is
+  pending, where the specification allows either shadow bank.
+- At the top level no test drives traffic through an unchained region at
+  entry 255 of count 1, a region of 1 to 3 units, a chained region ending at
+  pair 127 or starting at exactly 128, a key length switched between chained
+  and unchained under one `TERN_RANGE`, or a key length of 41 to 63 under a
+  region. The ternary unit bench drives these masks at the block's ports,
+  and the reference model's region rule was compared over every first
+  entry, count and key length class.
 - The ternary block's region select (a multiplexer on the lookup's bank for
   each of the 256 entries and an AND into the match vector) sits in the
   encoder's first clock. It is synthesized at full size but laid out only at
