@@ -323,9 +323,7 @@ Weaknesses and limits:
   entry 255 of count 1, a region of 1 to 3 units, a chained region ending at
   pair 127 or starting at exactly 128, a key length switched between chained
   and unchained under one `TERN_RANGE`, or a key length of 41 to 63 under a
-  region. The ternary unit bench drives these masks at the block's ports,
-  and the reference model's region rule was compared over every first
-  entry, count and key length class.
+  region. The ternary unit bench drives these regions at the block's ports.
 - The ternary block's region select (a multiplexer on the lookup's bank for
   each of the 256 entries and an AND into the match vector) sits in the
   encoder's first clock. It is synthesized at full size but laid out only at
