@@ -110,7 +110,7 @@ load and the time of each target. The tools it calls are described in
 | Formal proofs | every property proved, bounded depth stated | 11 jobs: the AXI4-Lite slave, digest FIFO, digest stream, ingress, ternary encoder, ternary block (4 entries and a free region per bank, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
 | Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,255 of 2,270 lines (99.3 %) and 598 of 605 branches (98.8 %) over the 66 runs of the CI list in Verilator (all but its checker-bound copy), all passing, and 29 of 29 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). From the clean-clone two-core CI run of commit c9b7045 | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 102 rows: 94 killed, 7 proved equivalent by eqy (M11, M46, M52, M54, M70, M92, M102), 1 waived (M97, see Known issues) | `make mutants` (in `.ci/run`) |
-| Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | 33 minutes (1,960 s) from a clean clone of commit abc5ef1, all targets passing: lint 139 s, elab 3 s, test 340 s (66 passed), coverage 952 s (65 passed, the figures of the coverage row), formal 94 s (11 of 11 proved), mutants 432 s (91 killed, 6 proved, 1 waived). The machine was otherwise idle but for the last seconds of an earlier run at the start | `.ci/run` |
+| Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | 35 minutes (2,084 s) from a clean clone of commit 5d54cf0 with an empty `HOME`, all targets passing: lint 145 s, elab 4 s, test 490 s (67 passed), coverage 1,024 s (66 passed, the figures of the coverage row), formal 77 s (11 of 11 proved), mutants 344 s (94 killed, 7 proved, 1 waived). The machine ran light review work beside it | `.ci/run` |
 | Whole CI run limited to 2 cores | 105 minutes | 96 minutes (5,771 s) from a clean clone of commit c9b7045 under `taskset -c 0,1` with an empty `HOME`, all targets passing: lint 118 s, elab 3 s, test 1,286 s (67 passed), coverage 2,896 s (66 passed), formal 182 s (11 of 11 proved), mutants 1,286 s (94 killed, 7 proved, 1 waived). Other work ran on the remaining six cores, kept off these two | `.ci/run` under `taskset -c 0,1` |
 
 The synthesis rows come from one `make synth` in a clean clone of commit
@@ -237,7 +237,7 @@ remains open, and no test is listed as failing.
 
 Targets not met:
 - The requirements aim the CI run at half an hour. On eight cores it takes
-  CI8MIN minutes (CI8S s), within the project's budget of 45 minutes for this
+  35 minutes (2,084 s), within the project's budget of 45 minutes for this
   machine, and on two cores 96 minutes (5,771 s) against 105, but past the
   aim.
 
