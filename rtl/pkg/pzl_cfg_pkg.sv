@@ -35,6 +35,7 @@ package pzl_cfg_pkg;
   localparam logic [11:0] REG_STAGING = 12'h200;
 
   localparam logic [31:0] ID_VALUE = 32'h505A_4C01;
+  localparam logic [31:0] ID_EGRESS_VALUE = 32'h505A_4C02;
 
   // REG_CTRL fields
   localparam int unsigned CTRL_ENABLE_BIT = 0;

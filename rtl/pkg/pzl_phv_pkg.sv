@@ -61,6 +61,17 @@ package pzl_phv_pkg;
   localparam int unsigned USER_META_FIRST_W = 48;
   localparam int unsigned NUM_USER_META = 8;
 
+  // written by the egress admission only, free on the ingress
+  localparam cont_idx_t C_ARRIVAL_LO = cont_idx_t'(W_BASE + 61);
+  localparam cont_idx_t C_ARRIVAL_HI = cont_idx_t'(H_BASE + 85);
+  localparam cont_idx_t C_ENQ_TS_LO = cont_idx_t'(W_BASE + 60);
+  localparam cont_idx_t C_ENQ_TS_HI = cont_idx_t'(H_BASE + 84);
+  localparam cont_idx_t C_ENQ_DEPTH = cont_idx_t'(H_BASE + 83);
+  localparam cont_idx_t C_DEQ_DEPTH = cont_idx_t'(H_BASE + 82);
+  localparam cont_idx_t C_RID = cont_idx_t'(H_BASE + 81);
+  localparam cont_idx_t C_COPY = cont_idx_t'(B_BASE + 59);
+  localparam cont_idx_t C_IN_PARSE_ERR = cont_idx_t'(B_BASE + 58);
+
   // widths of the group that holds a container
   function automatic int unsigned cont_bytes(cont_idx_t idx);
     if (32'(idx) < H_BASE) return 1;

@@ -17,6 +17,11 @@ package pzl_pkg;
   localparam int unsigned META_BITS = 512;
   localparam int unsigned CREDIT_W = 12;
 
+  // egress header fields from the traffic manager
+  localparam int unsigned QUEUE_W = 8;
+  localparam int unsigned RID_W = 16;
+  localparam int unsigned QDEPTH_W = 16;
+
   // control port
   localparam int unsigned AXIL_ADDR_W = 20;
   localparam int unsigned AXIL_DATA_W = 32;
@@ -158,5 +163,29 @@ package pzl_pkg;
     logic [7:0]                     egress_queue;
     logic [PORT_W-1:0]              egress_port;
   } tm_meta_t;
+
+  // which pipeline an admission unit serves
+  typedef enum logic {
+    DIR_INGRESS = 1'b0,
+    DIR_EGRESS  = 1'b1
+  } direction_e;
+
+  // kind of copy that the traffic manager dequeues
+  typedef enum logic [1:0] {
+    COPY_ORIGINAL = 2'd0,
+    COPY_MCAST    = 2'd1,
+    COPY_MIRROR   = 2'd2
+  } copy_kind_e;
+
+  // what the traffic manager hands the egress with a header
+  typedef struct packed {
+    tm_meta_t              meta;
+    logic [QUEUE_W-1:0]    queue_id;
+    logic [1:0]            copy;
+    logic [RID_W-1:0]      rid;
+    logic [QDEPTH_W-1:0]   enq_depth;
+    logic [QDEPTH_W-1:0]   deq_depth;
+    logic [TS_W-1:0]       enq_timestamp;
+  } tm_deq_t;
 
 endpackage
