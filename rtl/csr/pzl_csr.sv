@@ -1,6 +1,8 @@
 module pzl_csr
   import pzl_pkg::*;
-(
+#(
+    parameter logic [31:0] ID = pzl_cfg_pkg::ID_VALUE
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -142,7 +144,9 @@ module pzl_csr
       .i_rd_resp     (rd_resp)
   );
 
-  pzl_csr_regs u_regs (
+  pzl_csr_regs #(
+      .ID(ID)
+  ) u_regs (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_wr_valid       (wr_valid),

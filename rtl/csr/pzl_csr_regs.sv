@@ -1,7 +1,9 @@
 module pzl_csr_regs
   import pzl_pkg::*;
   import pzl_cfg_pkg::*;
-(
+#(
+    parameter logic [31:0] ID = ID_VALUE
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -285,7 +287,7 @@ module pzl_csr_regs
     global_rdata = '0;
     global_rd_ok = 1'b1;
     unique case (rd_dec.offset)
-      REG_ID: global_rdata = ID_VALUE;
+      REG_ID: global_rdata = ID;
       REG_CTRL: begin
         global_rdata[CTRL_ENABLE_BIT] = enable_r;
         global_rdata[CTRL_DEEP_BIT] = deep_r;
