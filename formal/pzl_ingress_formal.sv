@@ -10,6 +10,7 @@ module pzl_ingress_formal
     input logic      [   PORT_W-1:0] i_hdr_port,
     input logic      [PKT_LEN_W-1:0] i_hdr_pkt_len,
     input logic      [     TS_W-1:0] i_hdr_timestamp,
+    input tm_deq_t                   i_hdr_deq,
     input logic                      i_tm_credit,
     input logic                      i_enable,
     input logic                      i_init_done,

@@ -1,7 +1,9 @@
 module pzl_ingress
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
-(
+#(
+    parameter direction_e DIRECTION = DIR_INGRESS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -13,6 +15,7 @@ module pzl_ingress
     input  logic [   PORT_W-1:0] i_hdr_port,
     input  logic [PKT_LEN_W-1:0] i_hdr_pkt_len,
     input  logic [     TS_W-1:0] i_hdr_timestamp,
+    input  tm_deq_t              i_hdr_deq,
     input  logic                 i_tm_credit,
 
     // control plane
@@ -46,6 +49,20 @@ module pzl_ingress
   localparam int unsigned IN_PORT_H = 32'(C_IN_PORT) - H_BASE;
   localparam int unsigned PKT_LEN_H = 32'(C_PKT_LEN) - H_BASE;
   localparam int unsigned BYTE_COUNT_H = 32'(C_BYTE_COUNT) - H_BASE;
+  localparam int unsigned EGRESS_PORT_H = 32'(C_EGRESS_PORT) - H_BASE;
+  localparam int unsigned MIRROR_H = 32'(C_MIRROR) - H_BASE;
+  localparam int unsigned MCAST_H = 32'(C_MCAST) - H_BASE;
+  localparam int unsigned QUEUE_B = 32'(C_QUEUE) - B_BASE;
+  localparam int unsigned COLOR_B = 32'(C_COLOR) - B_BASE;
+  localparam int unsigned ARRIVAL_LO_W = 32'(C_ARRIVAL_LO) - W_BASE;
+  localparam int unsigned ARRIVAL_HI_H = 32'(C_ARRIVAL_HI) - H_BASE;
+  localparam int unsigned ENQ_TS_LO_W = 32'(C_ENQ_TS_LO) - W_BASE;
+  localparam int unsigned ENQ_TS_HI_H = 32'(C_ENQ_TS_HI) - H_BASE;
+  localparam int unsigned ENQ_DEPTH_H = 32'(C_ENQ_DEPTH) - H_BASE;
+  localparam int unsigned DEQ_DEPTH_H = 32'(C_DEQ_DEPTH) - H_BASE;
+  localparam int unsigned RID_H = 32'(C_RID) - H_BASE;
+  localparam int unsigned COPY_B = 32'(C_COPY) - B_BASE;
+  localparam int unsigned IN_PARSE_ERR_B = 32'(C_IN_PARSE_ERR) - B_BASE;
 
   // admission
   logic                       hdr_ready_r;
@@ -85,6 +102,10 @@ module pzl_ingress
   logic       [     TS_W-1:0] mtime_diff;
   logic       [     TS_W-1:0] mtime_nxt;
   logic                       s1_is_pkt;
+
+  // intrinsic containers
+  phv_t                       common_phv;
+  phv_t                       intrinsic_phv;
 
   // output stage
   parser_in_t                 out_nxt;
@@ -223,6 +244,79 @@ module pzl_ingress
   assign s1_bad_hdr = (s1_byte_count_r == '0) || (s1_byte_count_r > HDR_LEN_W'(HDR_BYTES)) ||
       (PKT_LEN_W'(s1_byte_count_r) > s1_pkt_len_r);
 
+  // containers that both directions write
+  always_comb begin
+    common_phv = '0;
+    common_phv.data.w[TS_LO_W] = s1_timestamp_r[31:0];
+    common_phv.data.h[TS_HI_H] = s1_timestamp_r[TS_W-1:32];
+    common_phv.data.w[MTIME_LO_W] = mtime_nxt[31:0];
+    common_phv.data.h[MTIME_HI_H] = mtime_nxt[TS_W-1:32];
+    common_phv.data.h[PKT_LEN_H] = 16'(s1_pkt_len_r);
+    common_phv.data.h[BYTE_COUNT_H] = 16'(s1_byte_count_r);
+    common_phv.valid[C_TS_LO] = 1'b1;
+    common_phv.valid[C_TS_HI] = 1'b1;
+    common_phv.valid[C_MTIME_LO] = 1'b1;
+    common_phv.valid[C_MTIME_HI] = 1'b1;
+    common_phv.valid[C_IN_PORT] = 1'b1;
+    common_phv.valid[C_PKT_LEN] = 1'b1;
+    common_phv.valid[C_BYTE_COUNT] = 1'b1;
+  end
+
+  if (DIRECTION == DIR_EGRESS) begin : g_egress
+    tm_deq_t s1_deq_r;
+
+    always_ff @(posedge i_clk) begin
+      s1_deq_r <= i_hdr_deq;
+    end
+
+    // the header port carries the copy's egress port, the word its ingress port
+    always_comb begin
+      intrinsic_phv = common_phv;
+      intrinsic_phv.data.h[IN_PORT_H] = 16'(s1_deq_r.meta.in_port);
+      intrinsic_phv.data.h[EGRESS_PORT_H] = 16'(s1_port_r);
+      intrinsic_phv.data.h[MIRROR_H] = s1_deq_r.meta.mirror;
+      intrinsic_phv.data.h[MCAST_H] = s1_deq_r.meta.mcast;
+      intrinsic_phv.data.b[QUEUE_B] = s1_deq_r.queue_id;
+      intrinsic_phv.data.b[COLOR_B] = s1_deq_r.meta.color;
+      intrinsic_phv.data.w[USER_META_FIRST_W+:NUM_USER_META] = s1_deq_r.meta.user;
+      intrinsic_phv.data.w[ARRIVAL_LO_W] = s1_deq_r.meta.timestamp[31:0];
+      intrinsic_phv.data.h[ARRIVAL_HI_H] = s1_deq_r.meta.timestamp[TS_W-1:32];
+      intrinsic_phv.data.w[ENQ_TS_LO_W] = s1_deq_r.enq_timestamp[31:0];
+      intrinsic_phv.data.h[ENQ_TS_HI_H] = s1_deq_r.enq_timestamp[TS_W-1:32];
+      intrinsic_phv.data.h[ENQ_DEPTH_H] = s1_deq_r.enq_depth;
+      intrinsic_phv.data.h[DEQ_DEPTH_H] = s1_deq_r.deq_depth;
+      intrinsic_phv.data.h[RID_H] = s1_deq_r.rid;
+      intrinsic_phv.data.b[COPY_B] = 8'(s1_deq_r.copy);
+      intrinsic_phv.data.b[IN_PARSE_ERR_B] = s1_deq_r.meta.parse_err;
+      intrinsic_phv.valid[C_EGRESS_PORT] = 1'b1;
+      intrinsic_phv.valid[C_MIRROR] = 1'b1;
+      intrinsic_phv.valid[C_MCAST] = 1'b1;
+      intrinsic_phv.valid[C_QUEUE] = 1'b1;
+      intrinsic_phv.valid[C_FLAGS] = 1'b1;
+      intrinsic_phv.valid[C_COLOR] = 1'b1;
+      intrinsic_phv.valid[C_DIGEST_TYPE] = 1'b1;
+      intrinsic_phv.valid[W_BASE+USER_META_FIRST_W+:NUM_USER_META] = '1;
+      intrinsic_phv.valid[C_ARRIVAL_LO] = 1'b1;
+      intrinsic_phv.valid[C_ARRIVAL_HI] = 1'b1;
+      intrinsic_phv.valid[C_ENQ_TS_LO] = 1'b1;
+      intrinsic_phv.valid[C_ENQ_TS_HI] = 1'b1;
+      intrinsic_phv.valid[C_ENQ_DEPTH] = 1'b1;
+      intrinsic_phv.valid[C_DEQ_DEPTH] = 1'b1;
+      intrinsic_phv.valid[C_RID] = 1'b1;
+      intrinsic_phv.valid[C_COPY] = 1'b1;
+      intrinsic_phv.valid[C_IN_PARSE_ERR] = 1'b1;
+    end
+  end else begin : g_ingress
+    logic unused_deq;
+
+    assign unused_deq = ^i_hdr_deq;
+
+    always_comb begin
+      intrinsic_phv = common_phv;
+      intrinsic_phv.data.h[IN_PORT_H] = 16'(s1_port_r);
+    end
+  end
+
   // output slot
   always_comb begin
     out_nxt = '0;
@@ -230,20 +324,7 @@ module pzl_ingress
     unique case (s1_kind_r)
       SLOT_PKT: begin
         out_nxt.slot.next_table = s1_first_table_r;
-        out_nxt.slot.phv.data.w[TS_LO_W] = s1_timestamp_r[31:0];
-        out_nxt.slot.phv.data.h[TS_HI_H] = s1_timestamp_r[TS_W-1:32];
-        out_nxt.slot.phv.data.w[MTIME_LO_W] = mtime_nxt[31:0];
-        out_nxt.slot.phv.data.h[MTIME_HI_H] = mtime_nxt[TS_W-1:32];
-        out_nxt.slot.phv.data.h[IN_PORT_H] = 16'(s1_port_r);
-        out_nxt.slot.phv.data.h[PKT_LEN_H] = 16'(s1_pkt_len_r);
-        out_nxt.slot.phv.data.h[BYTE_COUNT_H] = 16'(s1_byte_count_r);
-        out_nxt.slot.phv.valid[C_TS_LO] = 1'b1;
-        out_nxt.slot.phv.valid[C_TS_HI] = 1'b1;
-        out_nxt.slot.phv.valid[C_MTIME_LO] = 1'b1;
-        out_nxt.slot.phv.valid[C_MTIME_HI] = 1'b1;
-        out_nxt.slot.phv.valid[C_IN_PORT] = 1'b1;
-        out_nxt.slot.phv.valid[C_PKT_LEN] = 1'b1;
-        out_nxt.slot.phv.valid[C_BYTE_COUNT] = 1'b1;
+        out_nxt.slot.phv = intrinsic_phv;
         out_nxt.slice = s1_data_r;
         out_nxt.byte_count = s1_byte_count_r;
         out_nxt.bad_hdr = s1_bad_hdr;

@@ -43,6 +43,7 @@ module pzl_ingress_tb;
       .i_hdr_port       (hdr_port),
       .i_hdr_pkt_len    (hdr_pkt_len),
       .i_hdr_timestamp  (hdr_timestamp),
+      .i_hdr_deq        ('0),
       .i_tm_credit      (tm_credit),
       .i_enable         (enable),
       .i_init_done      (init_done),
