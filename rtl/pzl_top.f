@@ -65,4 +65,5 @@ rtl/digest/pzl_digest_stream.sv
 rtl/digest/pzl_digest.sv
 
 // top
+rtl/top/pzl_core.sv
 rtl/top/pzl_top.sv

@@ -2,5 +2,5 @@
 config pzl_top_gate_cfg;
   design work.tb;
   default liblist work;
-  instance tb.dut.g_stage[`PZL_GATE_STAGE].`PZL_GATE_INSTANCE liblist gate;
+  instance tb.dut.u_core.g_stage[`PZL_GATE_STAGE].`PZL_GATE_INSTANCE liblist gate;
 endconfig

@@ -157,7 +157,7 @@ module tb;
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_cycle    (cycle),
-      .i_parser_in(dut.parser_in)
+      .i_parser_in(dut.u_core.parser_in)
   );
 
   pzl_tb_drv u_drv (

@@ -34,7 +34,7 @@ int unsigned cl_sent_one_pass = 0;
 always @(posedge tb.clk) begin
   if (cl_watch && tb.rst_n) begin
     slot_t slot;
-    slot = tb.dut.parser_in.slot;
+    slot = tb.dut.u_core.parser_in.slot;
 
     // A second pass takes its input clock ahead of any slot, so that clock must stay empty.
     if (cl_claimed.exists(tb.cycle) && slot.kind != SLOT_IDLE) begin

@@ -648,21 +648,21 @@ module pzl_test_prog_stateful
       always @(compare_start) begin
         for (int r = 0; r < SALU_ROWS; r++) begin
           compare_row(k, 0, r,
-                      METER_ROW_W'(tb.dut.g_stage[k].u_stage.u_state.u_salu0.u_ram.g_flop.mem_r[r]),
+                      METER_ROW_W'(tb.dut.u_core.g_stage[k].u_stage.u_state.u_salu0.u_ram.g_flop.mem_r[r]),
                       METER_ROW_W'(tb.u_sb.model.salu_row(k, 0, r)));
           compare_row(k, 1, r,
-                      METER_ROW_W'(tb.dut.g_stage[k].u_stage.u_state.u_salu1.u_ram.g_flop.mem_r[r]),
+                      METER_ROW_W'(tb.dut.u_core.g_stage[k].u_stage.u_state.u_salu1.u_ram.g_flop.mem_r[r]),
                       METER_ROW_W'(tb.u_sb.model.salu_row(k, 1, r)));
         end
         for (int r = 0; r < COUNTER_ROWS; r++) begin
           compare_row(
               k, 2, r,
-              METER_ROW_W'(tb.dut.g_stage[k].u_stage.u_state.u_counter.u_ram.g_flop.mem_r[r]),
+              METER_ROW_W'(tb.dut.u_core.g_stage[k].u_stage.u_state.u_counter.u_ram.g_flop.mem_r[r]),
               METER_ROW_W'(tb.u_sb.model.counter_row(k, r)));
         end
         for (int r = 0; r < METER_ROWS; r++) begin
           compare_row(k, 3, r,
-                      METER_ROW_W'(tb.dut.g_stage[k].u_stage.u_state.u_meter.u_ram.g_flop.mem_r[r]),
+                      METER_ROW_W'(tb.dut.u_core.g_stage[k].u_stage.u_state.u_meter.u_ram.g_flop.mem_r[r]),
                       METER_ROW_W'(tb.u_sb.model.meter_row(k, r)));
         end
         compare_done++;

@@ -128,7 +128,7 @@ bit          re_count_idle = 1'b0;
 int unsigned re_idle_slots = 0;
 
 always @(posedge tb.clk) begin
-  if (re_count_idle && tb.rst_n && tb.dut.parser_in.slot.kind == SLOT_IDLE) re_idle_slots++;
+  if (re_count_idle && tb.rst_n && tb.dut.u_core.parser_in.slot.kind == SLOT_IDLE) re_idle_slots++;
 end
 
 task automatic test_reentry_clear();
