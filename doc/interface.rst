@@ -2017,3 +2017,191 @@ Requests that meet
        a SALU 0 output, and a SALU 0 output over the VLIW slot.
    * - Stage *k* and stage *k* - 1 write one container
      - The write of stage *k* stays, under every dependency setting.
+
+Egress pipeline
+===============
+
+The egress block, ``pzl_egress_top``, is the pipeline that follows the TM.
+It contains the same parser, stages, deparser, digest unit and control unit
+as the ingress block and runs on the same clock with its own synchronous
+reset, AXI4-Lite slave, digest stream and interrupt. It takes one packet per
+clock from the TM's dequeue side and hands the edited header and a metadata
+word to the transmit side. Everything that this document says of the ingress
+block holds for the egress block, with the port names, the admission and
+the ``ID`` value below. This covers the header port rules and
+``o_hdr_ready``, credits, bad headers, the meter time, control slots, flips,
+initialization, errors, resets, the registers and their offsets, the
+latency formula and the requests that meet. ``CTRL.enable`` enables the
+egress header port.
+
+Egress ports
+------------
+
+The clock, reset, control, digest and interrupt ports are those of the
+ingress block. The others are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 10 57
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_hdr_valid``, ``o_hdr_ready``
+     - 
+     - 1
+     - header handshake from the TM, with the rules of `Header input`_
+   * - ``i_hdr_data``
+     - in
+     - 2048
+     - first 256 bytes of the packet as queued, byte *i* in bits
+       ``[8*i+7:8*i]``
+   * - ``i_hdr_byte_count``
+     - in
+     - 9
+     - valid bytes of the slice, 1 to 256
+   * - ``i_hdr_pkt_len``
+     - in
+     - 14
+     - length of the packet as queued, in bytes
+   * - ``i_hdr_port``
+     - in
+     - 9
+     - egress port of this copy
+   * - ``i_hdr_timestamp``
+     - in
+     - 48
+     - dequeue time
+   * - ``i_hdr_meta``
+     - in
+     - 512
+     - the ingress metadata word (``tm_meta_t``) that the TM stored with the
+       packet
+   * - ``i_hdr_queue``
+     - in
+     - 8
+     - queue of the copy
+   * - ``i_hdr_copy``
+     - in
+     - 2
+     - kind of copy: 0 original, 1 multicast copy, 2 ingress mirror copy;
+       3 is not sent by the TM and is carried as received
+   * - ``i_hdr_rid``
+     - in
+     - 16
+     - replication id of a multicast copy, 0 for other copies
+   * - ``i_hdr_enq_depth``
+     - in
+     - 16
+     - depth of the queue when the packet was enqueued, in the TM's unit
+   * - ``i_hdr_deq_depth``
+     - in
+     - 16
+     - depth of the queue when the packet was dequeued, in the TM's unit
+   * - ``i_hdr_enq_timestamp``
+     - in
+     - 48
+     - enqueue time
+   * - ``o_tx_valid``
+     - out
+     - 1
+     - one packet to the transmit side, with the rules of ``o_tm_valid``
+   * - ``o_tx_hdr``
+     - out
+     - 2048
+     - edited header, as ``o_tm_hdr``
+   * - ``o_tx_hdr_len``
+     - out
+     - 9
+     - edited header length, as ``o_tm_hdr_len``
+   * - ``o_tx_meta``
+     - out
+     - 512
+     - metadata word (``tm_meta_t``), built as ``o_tm_meta``
+   * - ``i_tx_credit``
+     - in
+     - 1
+     - one credit returned by the transmit side, with the rules of
+       ``i_tm_credit``
+
+Every TM field is sampled with the header, in the clock of its handshake.
+
+A packet as queued is the ingress's edited header (``emitted_len`` bytes of
+``o_tm_hdr``) followed by the original packet from byte ``payload_off`` of
+the ingress word. The TM never queues a packet whose queued length,
+``emitted_len + pkt_len - payload_off`` of the ingress word, is above
+16,383 bytes. It drops such a packet at enqueue, with all its copies, so
+``i_hdr_pkt_len`` never wraps. The transmit side sends ``o_tx_hdr_len``
+bytes of ``o_tx_hdr`` followed by the packet as queued from byte
+``payload_off`` of ``o_tx_meta``, and frees the packet without sending it
+when ``drop`` is set.
+
+Egress admission
+----------------
+
+Accepting a header writes the containers below and sets their valid bits.
+Every other container starts at zero with its valid bit clear, as in the
+ingress.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Container
+     - Content
+   * - W63, H95
+     - dequeue time (``i_hdr_timestamp``) bits 31:0 and 47:32
+   * - W62, H94
+     - meter time bits 31:0 and 47:32, the running maximum of the accepted
+       dequeue times under the ingress rule
+   * - H93
+     - ``in_port`` of the ingress word
+   * - H92
+     - ``i_hdr_pkt_len``
+   * - H91
+     - ``i_hdr_byte_count``
+   * - H88
+     - ``i_hdr_port``
+   * - H87, H86
+     - ``mirror`` and ``mcast`` of the ingress word
+   * - B63
+     - ``i_hdr_queue``
+   * - B62, B60
+     - zero (no drop, no digest)
+   * - B61
+     - ``color`` of the ingress word
+   * - W48 to W55
+     - ``user`` of the ingress word, W48 from bits 287:256
+   * - W61, H85
+     - ingress arrival time, ``timestamp`` of the ingress word, bits 31:0
+       and 47:32
+   * - W60, H84
+     - enqueue time (``i_hdr_enq_timestamp``) bits 31:0 and 47:32
+   * - H83
+     - ``i_hdr_enq_depth``
+   * - H82
+     - ``i_hdr_deq_depth``
+   * - H81
+     - ``i_hdr_rid``
+   * - B59
+     - ``i_hdr_copy`` in bits 1:0, bits 7:2 zero
+   * - B58
+     - ``parse_err`` of the ingress word
+
+Fields narrower than their container are zero-extended. The parser then
+writes its error code into H90 and the payload offset into H89, both about
+the packet as queued. A program can overwrite every one of these
+containers. Only the admitted containers above and the parser containers are
+valid on a header that breaks the interface rules, which is not parsed,
+exactly as on the ingress.
+
+Containers W48 to W55, W60, W61, H81 to H85, B58 and B59 have no fixed
+meaning on the ingress, where programs may use them freely. The package
+``pzl_phv_pkg`` names the egress ones.
+
+Egress identity
+---------------
+
+``ID`` reads ``0x505A4C02`` on the egress block and ``0x505A4C01`` on the
+ingress block.
