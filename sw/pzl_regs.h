@@ -35,6 +35,7 @@
 #define PZL_STAGING_WORDS 24u
 
 #define PZL_ID_VALUE 0x505A4C01u
+#define PZL_ID_EGRESS_VALUE 0x505A4C02u
 
 #define PZL_CTRL_ENABLE (1u << 0)
 #define PZL_CTRL_DEEP (1u << 1)

@@ -46,6 +46,7 @@ static const struct header_value values[] = {
     VALUE(PZL_CMD_STATUS),
     VALUE(PZL_STAGING_WORDS),
     VALUE(PZL_ID_VALUE),
+    VALUE(PZL_ID_EGRESS_VALUE),
     VALUE(PZL_CTRL_ENABLE),
     VALUE(PZL_CTRL_DEEP),
     VALUE(PZL_STATUS_INIT_DONE),

@@ -5,8 +5,8 @@ module tb;
   import pzl_cfg_pkg::*;
 
   // definitions in the register header, the include guard left out
-  localparam int unsigned HEADER_DEFINITIONS = 244;
-  localparam int unsigned MIN_ITEMS = 855;
+  localparam int unsigned HEADER_DEFINITIONS = 245;
+  localparam int unsigned MIN_ITEMS = 874;
   localparam longint unsigned ALL = 32'hFFFF_FFFF;
 
   import "DPI-C" function int pzl_layout_known(input string name);
@@ -262,6 +262,7 @@ module tb;
     end
     check_spec("PZL_STAGING(23), last staging word", hdr_call("PZL_STAGING", 23), 'h25C);
     check_all("PZL_ID_VALUE", hdr("PZL_ID_VALUE"), ID_VALUE, 'h505A_4C01);
+    check_all("PZL_ID_EGRESS_VALUE", hdr("PZL_ID_EGRESS_VALUE"), ID_EGRESS_VALUE, 'h505A_4C02);
 
     check_all("PZL_CTRL_ENABLE", hdr("PZL_CTRL_ENABLE"), 1 << CTRL_ENABLE_BIT, 'h1);
     check_all("PZL_CTRL_DEEP", hdr("PZL_CTRL_DEEP"), 1 << CTRL_DEEP_BIT, 'h2);
@@ -911,6 +912,26 @@ module tb;
     check_package_spec("flags container B62", C_FLAGS, 62);
     check_package_spec("color container B61", C_COLOR, 61);
     check_package_spec("digest type container B60", C_DIGEST_TYPE, 60);
+
+    // egress admission
+    check_package_spec("ingress arrival time low container W61", C_ARRIVAL_LO, 160 + 61);
+    check_package_spec("ingress arrival time high container H85", C_ARRIVAL_HI, 64 + 85);
+    check_package_spec("enqueue time low container W60", C_ENQ_TS_LO, 160 + 60);
+    check_package_spec("enqueue time high container H84", C_ENQ_TS_HI, 64 + 84);
+    check_package_spec("enqueue depth container H83", C_ENQ_DEPTH, 64 + 83);
+    check_package_spec("dequeue depth container H82", C_DEQ_DEPTH, 64 + 82);
+    check_package_spec("replication id container H81", C_RID, 64 + 81);
+    check_package_spec("kind of copy container B59", C_COPY, 59);
+    check_package_spec("ingress parse error container B58", C_IN_PARSE_ERR, 58);
+    check_package_spec("first user metadata container W48", W_BASE + USER_META_FIRST_W, 160 + 48);
+    check_package_spec("i_hdr_queue width", QUEUE_W, 8);
+    check_package_spec("i_hdr_rid width", RID_W, 16);
+    check_package_spec("queue depth width", QDEPTH_W, 16);
+    check_package_spec("i_hdr_copy width", $bits(copy_kind_e), 2);
+    check_package_spec("original copy code", COPY_ORIGINAL, 0);
+    check_package_spec("multicast copy code", COPY_MCAST, 1);
+    check_package_spec("mirror copy code", COPY_MIRROR, 2);
+    check_package_spec("egress ingress word width", $bits(tm_meta_t), 512);
 
     // every header definition exported and every export read
     unused_count = 0;
