@@ -75,22 +75,22 @@ package pzl_cfg_pkg;
   localparam int unsigned LOOKAHEAD_W = 32;
 
   typedef struct packed {
-    logic      enable;
-    cont_idx_t cont;
+    logic       enable;
+    cont_idx_t  cont;
     logic [7:0] offset;
   } extract_t;
 
   typedef struct packed {
-    logic                            valid;
-    logic [PARSER_STATE_W-1:0]       state_value;
-    logic [PARSER_STATE_W-1:0]       state_mask;
-    logic [LOOKAHEAD_W-1:0]          la_value;
-    logic [LOOKAHEAD_W-1:0]          la_mask;
-    logic [PARSER_STATE_W-1:0]       next_state;
-    logic [7:0]                      advance;
-    logic [7:0]                      next_la_off;
-    logic                            done;
-    extract_t [PARSER_EXTRACTS-1:0]  extract;
+    logic                           valid;
+    logic [PARSER_STATE_W-1:0]      state_value;
+    logic [PARSER_STATE_W-1:0]      state_mask;
+    logic [LOOKAHEAD_W-1:0]         la_value;
+    logic [LOOKAHEAD_W-1:0]         la_mask;
+    logic [PARSER_STATE_W-1:0]      next_state;
+    logic [7:0]                     advance;
+    logic [7:0]                     next_la_off;
+    logic                           done;
+    extract_t [PARSER_EXTRACTS-1:0] extract;
   } parser_entry_t;
 
   // stage registers; offsets below 0x800 are banked and reach the shadow bank
@@ -238,10 +238,10 @@ package pzl_cfg_pkg;
   } gw_cmp_t;
 
   typedef struct packed {
-    logic                                enable;
-    logic [3:0]                          skip_next;
-    logic [GW_ROWS-1:0][1:0]             table_bits;
-    gw_cmp_t [GW_CMPS-1:0]               cmp;
+    logic                    enable;
+    logic [3:0]              skip_next;
+    logic [GW_ROWS-1:0][1:0] table_bits;
+    gw_cmp_t [GW_CMPS-1:0]   cmp;
   } gw_cfg_t;
 
   // stateful units chosen by the action
@@ -285,13 +285,13 @@ package pzl_cfg_pkg;
   } salu_cmp_e;
 
   typedef enum logic [2:0] {
-    SUPD_KEEP = 3'd0,
-    SUPD_SET  = 3'd1,
-    SUPD_ADD  = 3'd2,
-    SUPD_SUB  = 3'd3,
-    SUPD_SADD = 3'd4,
-    SUPD_SSUB = 3'd5,
-    SUPD_RSUB = 3'd6,
+    SUPD_KEEP  = 3'd0,
+    SUPD_SET   = 3'd1,
+    SUPD_ADD   = 3'd2,
+    SUPD_SUB   = 3'd3,
+    SUPD_SADD  = 3'd4,
+    SUPD_SSUB  = 3'd5,
+    SUPD_RSUB  = 3'd6,
     SUPD_KEEP2 = 3'd7
   } salu_upd_e;
 
@@ -356,20 +356,20 @@ package pzl_cfg_pkg;
   localparam int unsigned METER_ELAPSED_MAX = (1 << 24) - 1;
 
   typedef struct packed {
-    logic                            enable;
-    match_kind_e                     kind;
-    logic [4:0]                      key_len;
-    logic [3:0]                      hit_next;
-    logic [3:0]                      miss_next;
-    logic [ACTION_ID_W-1:0]          miss_action;
-    logic [AD_ADDR_W-1:0]            miss_ad_addr;
-    logic [RES_IDX_W-1:0]            miss_res_idx;
-    logic [31:0]                     seed0;
-    logic [31:0]                     seed1;
-    logic [EXACT_ROW_W-1:0]          row_mask0;
-    logic [EXACT_ROW_W-1:0]          row_base0;
-    logic [EXACT_ROW_W-1:0]          row_mask1;
-    logic [EXACT_ROW_W-1:0]          row_base1;
+    logic                                           enable;
+    match_kind_e                                    kind;
+    logic [4:0]                                     key_len;
+    logic [3:0]                                     hit_next;
+    logic [3:0]                                     miss_next;
+    logic [ACTION_ID_W-1:0]                         miss_action;
+    logic [AD_ADDR_W-1:0]                           miss_ad_addr;
+    logic [RES_IDX_W-1:0]                           miss_res_idx;
+    logic [31:0]                                    seed0;
+    logic [31:0]                                    seed1;
+    logic [EXACT_ROW_W-1:0]                         row_mask0;
+    logic [EXACT_ROW_W-1:0]                         row_base0;
+    logic [EXACT_ROW_W-1:0]                         row_mask1;
+    logic [EXACT_ROW_W-1:0]                         row_base1;
     logic [EXACT_KEY_BYTES-1:0][PHV_BYTE_IDX_W-1:0] key_sel;
     logic [TERN_KEY_LEN_W-1:0]                      tern_len;
     logic [TERN_RANGE_W-1:0]                        tern_first;
@@ -390,8 +390,7 @@ package pzl_cfg_pkg;
   function automatic logic tern_clipped(input tern_region_t region);
     logic [TERN_RANGE_W:0] limit;
     limit = region.chained ? (TERN_RANGE_W + 1)'(TERN_PAIRS) : (TERN_RANGE_W + 1)'(TERN_ENTRIES);
-    return (region.count != '0) &&
-        (({1'b0, region.first} + {1'b0, region.count}) > limit);
+    return (region.count != '0) && (({1'b0, region.first} + {1'b0, region.count}) > limit);
   endfunction
 
   // action data and instructions

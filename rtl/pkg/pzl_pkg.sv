@@ -99,11 +99,11 @@ package pzl_pkg;
 
   // one pipeline slot; a control slot carries its data in phv.data[CTRL_DATA_BITS-1:0]
   typedef struct packed {
-    slot_kind_e             kind;
-    logic [3:0]             next_table;
-    logic [NUM_STAGES-1:0]  bank;
-    ctrl_t                  ctrl;
-    phv_t                   phv;
+    slot_kind_e            kind;
+    logic [3:0]            next_table;
+    logic [NUM_STAGES-1:0] bank;
+    ctrl_t                 ctrl;
+    phv_t                  phv;
   } slot_t;
 
   // buses handed from a stage to its successor for the three dependency settings;
@@ -179,13 +179,13 @@ package pzl_pkg;
 
   // what the traffic manager hands the egress with a header
   typedef struct packed {
-    tm_meta_t              meta;
-    logic [QUEUE_W-1:0]    queue_id;
-    logic [1:0]            copy;
-    logic [RID_W-1:0]      rid;
-    logic [QDEPTH_W-1:0]   enq_depth;
-    logic [QDEPTH_W-1:0]   deq_depth;
-    logic [TS_W-1:0]       enq_timestamp;
+    tm_meta_t            meta;
+    logic [QUEUE_W-1:0]  queue_id;
+    logic [1:0]          copy;
+    logic [RID_W-1:0]    rid;
+    logic [QDEPTH_W-1:0] enq_depth;
+    logic [QDEPTH_W-1:0] deq_depth;
+    logic [TS_W-1:0]     enq_timestamp;
   } tm_deq_t;
 
 endpackage

@@ -2,21 +2,21 @@ module pzl_core
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
 #(
-    parameter direction_e  DIRECTION = DIR_INGRESS,
-    parameter logic [31:0] ID        = pzl_cfg_pkg::ID_VALUE
+    parameter direction_e        DIRECTION = DIR_INGRESS,
+    parameter logic       [31:0] ID        = pzl_cfg_pkg::ID_VALUE
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // header slice in
-    input  logic                 i_hdr_valid,
-    output logic                 o_hdr_ready,
-    input  logic [ HDR_BITS-1:0] i_hdr_data,
-    input  logic [HDR_LEN_W-1:0] i_hdr_byte_count,
-    input  logic [   PORT_W-1:0] i_hdr_port,
-    input  logic [PKT_LEN_W-1:0] i_hdr_pkt_len,
-    input  logic [     TS_W-1:0] i_hdr_timestamp,
-    input  tm_deq_t              i_hdr_deq,
+    input  logic                    i_hdr_valid,
+    output logic                    o_hdr_ready,
+    input  logic    [ HDR_BITS-1:0] i_hdr_data,
+    input  logic    [HDR_LEN_W-1:0] i_hdr_byte_count,
+    input  logic    [   PORT_W-1:0] i_hdr_port,
+    input  logic    [PKT_LEN_W-1:0] i_hdr_pkt_len,
+    input  logic    [     TS_W-1:0] i_hdr_timestamp,
+    input  tm_deq_t                 i_hdr_deq,
 
     // packets out
     output logic                 o_out_valid,
