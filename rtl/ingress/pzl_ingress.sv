@@ -8,15 +8,15 @@ module pzl_ingress
     input logic i_rst_n,
 
     // header slice in
-    input  logic                 i_hdr_valid,
-    output logic                 o_hdr_ready,
-    input  logic [ HDR_BITS-1:0] i_hdr_data,
-    input  logic [HDR_LEN_W-1:0] i_hdr_byte_count,
-    input  logic [   PORT_W-1:0] i_hdr_port,
-    input  logic [PKT_LEN_W-1:0] i_hdr_pkt_len,
-    input  logic [     TS_W-1:0] i_hdr_timestamp,
-    input  tm_deq_t              i_hdr_deq,
-    input  logic                 i_tm_credit,
+    input  logic                    i_hdr_valid,
+    output logic                    o_hdr_ready,
+    input  logic    [ HDR_BITS-1:0] i_hdr_data,
+    input  logic    [HDR_LEN_W-1:0] i_hdr_byte_count,
+    input  logic    [   PORT_W-1:0] i_hdr_port,
+    input  logic    [PKT_LEN_W-1:0] i_hdr_pkt_len,
+    input  logic    [     TS_W-1:0] i_hdr_timestamp,
+    input  tm_deq_t                 i_hdr_deq,
+    input  logic                    i_tm_credit,
 
     // control plane
     input  logic                     i_enable,
@@ -430,6 +430,91 @@ module pzl_ingress
       i_ctrl_req
   ))
   else $error("pzl_ingress: control request changed before it was taken");
+
+  if (DIRECTION == DIR_EGRESS) begin : g_egress_checks
+    localparam int unsigned FLAGS_B = 32'(C_FLAGS) - B_BASE;
+    localparam int unsigned DIGEST_TYPE_B = 32'(C_DIGEST_TYPE) - B_BASE;
+
+    // fields as sampled with the header of the slot now leaving
+    tm_deq_t   [INGRESS_LAT-1:0]             deq_pipe;
+    logic      [INGRESS_LAT-1:0][PORT_W-1:0] port_pipe;
+    tm_deq_t                                 sent_deq;
+    logic      [     PORT_W-1:0]             sent_port;
+    phv_data_t                               out_data;
+    logic      [   NUM_CONT-1:0]             out_valid;
+
+    always_ff @(posedge i_clk) begin
+      deq_pipe  <= {deq_pipe[INGRESS_LAT-2:0], i_hdr_deq};
+      port_pipe <= {port_pipe[INGRESS_LAT-2:0], i_hdr_port};
+    end
+
+    assign sent_deq  = deq_pipe[INGRESS_LAT-1];
+    assign sent_port = port_pipe[INGRESS_LAT-1];
+    assign out_data  = o_parser_in.slot.phv.data;
+    assign out_valid = o_parser_in.slot.phv.valid;
+
+    a_egress_tm_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_parser_in.slot.kind == SLOT_PKT |->
+        out_data.h[EGRESS_PORT_H] == 16'(sent_port) &&
+        out_data.b[QUEUE_B] == sent_deq.queue_id &&
+        out_data.b[COPY_B] == 8'(sent_deq.copy) &&
+        out_data.h[RID_H] == sent_deq.rid &&
+        out_data.h[ENQ_DEPTH_H] == sent_deq.enq_depth &&
+        out_data.h[DEQ_DEPTH_H] == sent_deq.deq_depth &&
+        {out_data.h[ENQ_TS_HI_H], out_data.w[ENQ_TS_LO_W]} == sent_deq.enq_timestamp)
+    else $error("pzl_ingress: egress container differs from the TM field sampled with the header");
+
+    a_egress_word_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_parser_in.slot.kind == SLOT_PKT |->
+        out_data.h[IN_PORT_H] == 16'(sent_deq.meta.in_port) &&
+        out_data.h[MIRROR_H] == sent_deq.meta.mirror &&
+        out_data.h[MCAST_H] == sent_deq.meta.mcast &&
+        out_data.b[COLOR_B] == sent_deq.meta.color &&
+        out_data.b[IN_PARSE_ERR_B] == sent_deq.meta.parse_err &&
+        out_data.w[USER_META_FIRST_W+:NUM_USER_META] == sent_deq.meta.user &&
+        {out_data.h[ARRIVAL_HI_H], out_data.w[ARRIVAL_LO_W]} == sent_deq.meta.timestamp)
+    else
+      $error("pzl_ingress: egress container differs from the ingress word sampled with the header");
+
+    a_egress_program_fields_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_parser_in.slot.kind == SLOT_PKT |->
+        out_data.b[FLAGS_B] == '0 && out_data.b[DIGEST_TYPE_B] == '0)
+    else $error("pzl_ingress: egress drop or digest container not zero on entry");
+
+    // a bad header included
+    a_egress_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_parser_in.slot.kind == SLOT_PKT |-> &{
+        out_valid[C_TS_LO],
+        out_valid[C_TS_HI],
+        out_valid[C_MTIME_LO],
+        out_valid[C_MTIME_HI],
+        out_valid[C_IN_PORT],
+        out_valid[C_PKT_LEN],
+        out_valid[C_BYTE_COUNT],
+        out_valid[C_EGRESS_PORT],
+        out_valid[C_MIRROR],
+        out_valid[C_MCAST],
+        out_valid[C_QUEUE],
+        out_valid[C_FLAGS],
+        out_valid[C_COLOR],
+        out_valid[C_DIGEST_TYPE],
+        out_valid[W_BASE+USER_META_FIRST_W+:NUM_USER_META],
+        out_valid[C_ARRIVAL_LO],
+        out_valid[C_ARRIVAL_HI],
+        out_valid[C_ENQ_TS_LO],
+        out_valid[C_ENQ_TS_HI],
+        out_valid[C_ENQ_DEPTH],
+        out_valid[C_DEQ_DEPTH],
+        out_valid[C_RID],
+        out_valid[C_COPY],
+        out_valid[C_IN_PARSE_ERR]
+    })
+    else $error("pzl_ingress: egress intrinsic container not valid on a packet slot");
+  end
 `endif
 
 endmodule
