@@ -1,13 +1,19 @@
 module pzl_ingress_sva
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
-(
+#(
+    parameter direction_e DIRECTION = DIR_INGRESS
+) (
     input logic                       i_clk,
     input logic                       i_rst_n,
     input logic                       i_hdr_valid,
     input logic                       o_hdr_ready,
     input logic       [ HDR_BITS-1:0] i_hdr_data,
     input logic       [HDR_LEN_W-1:0] i_hdr_byte_count,
+    input logic       [   PORT_W-1:0] i_hdr_port,
+    input logic       [PKT_LEN_W-1:0] i_hdr_pkt_len,
+    input logic       [     TS_W-1:0] i_hdr_timestamp,
+    input tm_deq_t                    i_hdr_deq,
     input logic                       i_tm_credit,
     input logic                       i_enable,
     input logic                       i_init_done,
@@ -21,7 +27,9 @@ module pzl_ingress_sva
     input parser_in_t                 o_parser_in,
     input logic                       claim_next_clock,
     input logic                       ctrl_slot_r,
-    input logic                       gap_owed_r
+    input logic                       gap_owed_r,
+    input logic                       mtime_seen_r,
+    input logic       [     TS_W-1:0] mtime_r
 );
 
   localparam logic [CREDIT_W-1:0] CREDIT_LIMIT = '1;
@@ -138,6 +146,93 @@ module pzl_ingress_sva
     end
   end
 
+  // fields sampled with a header
+  logic    [   PORT_W-1:0] port_r;
+  logic    [PKT_LEN_W-1:0] pkt_len_r;
+  logic    [     TS_W-1:0] timestamp_r;
+  tm_deq_t                 deq_r;
+
+  always_ff @(posedge i_clk) begin
+    port_r      <= i_hdr_port;
+    pkt_len_r   <= i_hdr_pkt_len;
+    timestamp_r <= i_hdr_timestamp;
+    deq_r       <= i_hdr_deq;
+  end
+
+  // meter time, the running maximum of packet timestamps less than half the range apart
+  localparam logic [TS_W-1:0] TS_HALF = {1'b1, {(TS_W - 1) {1'b0}}};
+
+  logic            meter_seen_r;
+  logic [TS_W-1:0] meter_time_r;
+  logic [TS_W-1:0] meter_time;
+
+  assign meter_time = (!meter_seen_r || (timestamp_r - meter_time_r) < TS_HALF) ? timestamp_r :
+      meter_time_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meter_seen_r <= 1'b0;
+      meter_time_r <= '0;
+    end else if (kind_r[0] == SLOT_PKT) begin
+      meter_seen_r <= 1'b1;
+      meter_time_r <= meter_time;
+    end
+  end
+
+  // intrinsic record of a packet slot, one container at a time
+  function automatic phv_t put(phv_t phv, cont_idx_t idx, logic [31:0] value);
+    if (32'(idx) < H_BASE) begin
+      phv.data.b[32'(idx)-B_BASE] = value[7:0];
+    end else if (32'(idx) < W_BASE) begin
+      phv.data.h[32'(idx)-H_BASE] = value[15:0];
+    end else begin
+      phv.data.w[32'(idx)-W_BASE] = value;
+    end
+    phv.valid[idx] = 1'b1;
+    return phv;
+  endfunction
+
+  phv_t record;
+  phv_t record_r;
+
+  always_comb begin
+    record = '0;
+    record = put(record, C_TS_LO, timestamp_r[31:0]);
+    record = put(record, C_TS_HI, 32'(timestamp_r[TS_W-1:32]));
+    record = put(record, C_MTIME_LO, meter_time[31:0]);
+    record = put(record, C_MTIME_HI, 32'(meter_time[TS_W-1:32]));
+    record = put(record, C_PKT_LEN, 32'(pkt_len_r));
+    record = put(record, C_BYTE_COUNT, 32'(byte_count_r[0]));
+    if (DIRECTION == DIR_EGRESS) begin
+      record = put(record, C_IN_PORT, 32'(deq_r.meta.in_port));
+      record = put(record, C_EGRESS_PORT, 32'(port_r));
+      record = put(record, C_MIRROR, 32'(deq_r.meta.mirror));
+      record = put(record, C_MCAST, 32'(deq_r.meta.mcast));
+      record = put(record, C_QUEUE, 32'(deq_r.queue_id));
+      record = put(record, C_FLAGS, '0);
+      record = put(record, C_COLOR, 32'(deq_r.meta.color));
+      record = put(record, C_DIGEST_TYPE, '0);
+      for (int i = 0; i < NUM_USER_META; i++) begin
+        record = put(record, cont_idx_t'(W_BASE + USER_META_FIRST_W + i), deq_r.meta.user[i]);
+      end
+      record = put(record, C_ARRIVAL_LO, deq_r.meta.timestamp[31:0]);
+      record = put(record, C_ARRIVAL_HI, 32'(deq_r.meta.timestamp[TS_W-1:32]));
+      record = put(record, C_ENQ_TS_LO, deq_r.enq_timestamp[31:0]);
+      record = put(record, C_ENQ_TS_HI, 32'(deq_r.enq_timestamp[TS_W-1:32]));
+      record = put(record, C_ENQ_DEPTH, 32'(deq_r.enq_depth));
+      record = put(record, C_DEQ_DEPTH, 32'(deq_r.deq_depth));
+      record = put(record, C_RID, 32'(deq_r.rid));
+      record = put(record, C_COPY, 32'(deq_r.copy));
+      record = put(record, C_IN_PARSE_ERR, 32'(deq_r.meta.parse_err));
+    end else begin
+      record = put(record, C_IN_PORT, 32'(port_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    record_r <= record;
+  end
+
   // reset and admission
   a_ingress_quiet_in_reset :
   assert property (@(posedge i_clk) i_rst_n || !(o_hdr_ready || o_ctrl_req_ready))
@@ -203,6 +298,22 @@ module pzl_ingress_sva
       o_parser_in.slot.phv.data[CTRL_DATA_BITS-1:0] == data_r[INGRESS_LAT-1][CTRL_DATA_BITS-1:0]))
   else $error("pzl_ingress_sva: control slot changed on the way");
 
+  // intrinsic containers of a packet slot, a bad header included
+  a_ingress_record_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kind_r[INGRESS_LAT-1] != SLOT_PKT || o_parser_in.slot.phv.valid == record_r.valid)
+  else $error("pzl_ingress_sva: container valid bits of a packet slot differ from the record");
+
+  a_ingress_record_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kind_r[INGRESS_LAT-1] != SLOT_PKT || o_parser_in.slot.phv.data == record_r.data)
+  else $error("pzl_ingress_sva: container data of a packet slot differ from the record");
+
+  a_ingress_meter_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mtime_seen_r == meter_seen_r && mtime_r == meter_time_r)
+  else $error("pzl_ingress_sva: meter time %0h, model %0h", mtime_r, meter_time_r);
+
   // credits
   a_ingress_credits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -233,4 +344,4 @@ module pzl_ingress_sva
 
 endmodule
 
-bind pzl_ingress pzl_ingress_sva u_sva (.*);
+bind pzl_ingress pzl_ingress_sva #(.DIRECTION(DIRECTION)) u_sva (.*);
