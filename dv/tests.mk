@@ -9,6 +9,8 @@ TEST.mem_1r1w_macro := dv/unit/mem/ram_1r1w_macro.f tb_pzl_ram_1r1w 2 -GWIDTH=10
 TEST.mem_1r1w_macro_one_tile := dv/unit/mem/ram_1r1w_macro.f tb_pzl_ram_1r1w 3 -GWIDTH=64 -GDEPTH=128
 TEST.ingress := dv/unit/ingress/pzl_ingress_tb.f pzl_ingress_tb 1
 TEST.ingress_s2 := dv/unit/ingress/pzl_ingress_tb.f pzl_ingress_tb 2
+TEST.ingress_egress := dv/unit/ingress/pzl_ingress_tb.f pzl_ingress_tb 1 -GDIRECTION=1
+TEST.ingress_egress_s2 := dv/unit/ingress/pzl_ingress_tb.f pzl_ingress_tb 2 -GDIRECTION=1
 TEST.csr := dv/unit/csr/pzl_csr_tb.f pzl_csr_tb 1
 TEST.csr_s2 := dv/unit/csr/pzl_csr_tb.f pzl_csr_tb 2
 TEST.deparser := dv/unit/deparser/tb_deparser.f tb 1

@@ -1,7 +1,13 @@
-module pzl_ingress_tb;
-
+module pzl_ingress_tb
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
+#(
+    // 0 the ingress build, 1 the egress build
+    parameter int unsigned DIRECTION = 0
+);
+
+  localparam direction_e DUT_DIRECTION = direction_e'(DIRECTION);
+  localparam bit EGRESS = (DUT_DIRECTION == DIR_EGRESS);
 
   localparam int unsigned PLANNED_CHECKS = 40000;
   localparam int unsigned WATCHDOG_CYCLES = 60000;
@@ -17,6 +23,7 @@ module pzl_ingress_tb;
   logic       [   PORT_W-1:0] hdr_port;
   logic       [PKT_LEN_W-1:0] hdr_pkt_len;
   logic       [     TS_W-1:0] hdr_timestamp;
+  tm_deq_t                    hdr_deq;
   logic                       tm_credit;
   logic                       enable;
   logic                       init_done;
@@ -33,33 +40,66 @@ module pzl_ingress_tb;
   logic                       pkt_in;
   logic                       admit;
 
-  pzl_ingress dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_hdr_valid      (hdr_valid),
-      .o_hdr_ready      (hdr_ready),
-      .i_hdr_data       (hdr_data),
-      .i_hdr_byte_count (hdr_byte_count),
-      .i_hdr_port       (hdr_port),
-      .i_hdr_pkt_len    (hdr_pkt_len),
-      .i_hdr_timestamp  (hdr_timestamp),
-      .i_hdr_deq        ('0),
-      .i_tm_credit      (tm_credit),
-      .i_enable         (enable),
-      .i_init_done      (init_done),
-      .i_setting_hold   (setting_hold),
-      .i_first_table    (first_table),
-      .i_claim          (claim),
-      .i_ctrl_req_valid (ctrl_req_valid),
-      .i_ctrl_req       (ctrl_req),
-      .o_ctrl_req_ready (ctrl_req_ready),
-      .o_parser_in      (parser_in),
-      .o_credits        (credits),
-      .o_credit_overflow(credit_overflow),
-      .o_bad_hdr        (bad_hdr),
-      .o_pkt_in         (pkt_in),
-      .o_admit          (admit)
-  );
+  // the ingress build takes no parameter, so that its netlist can stand in for it
+  if (EGRESS) begin : g_egress
+    pzl_ingress #(
+        .DIRECTION(DIR_EGRESS)
+    ) dut (
+        .i_clk            (clk),
+        .i_rst_n          (rst_n),
+        .i_hdr_valid      (hdr_valid),
+        .o_hdr_ready      (hdr_ready),
+        .i_hdr_data       (hdr_data),
+        .i_hdr_byte_count (hdr_byte_count),
+        .i_hdr_port       (hdr_port),
+        .i_hdr_pkt_len    (hdr_pkt_len),
+        .i_hdr_timestamp  (hdr_timestamp),
+        .i_hdr_deq        (hdr_deq),
+        .i_tm_credit      (tm_credit),
+        .i_enable         (enable),
+        .i_init_done      (init_done),
+        .i_setting_hold   (setting_hold),
+        .i_first_table    (first_table),
+        .i_claim          (claim),
+        .i_ctrl_req_valid (ctrl_req_valid),
+        .i_ctrl_req       (ctrl_req),
+        .o_ctrl_req_ready (ctrl_req_ready),
+        .o_parser_in      (parser_in),
+        .o_credits        (credits),
+        .o_credit_overflow(credit_overflow),
+        .o_bad_hdr        (bad_hdr),
+        .o_pkt_in         (pkt_in),
+        .o_admit          (admit)
+    );
+  end else begin : g_ingress
+    pzl_ingress dut (
+        .i_clk            (clk),
+        .i_rst_n          (rst_n),
+        .i_hdr_valid      (hdr_valid),
+        .o_hdr_ready      (hdr_ready),
+        .i_hdr_data       (hdr_data),
+        .i_hdr_byte_count (hdr_byte_count),
+        .i_hdr_port       (hdr_port),
+        .i_hdr_pkt_len    (hdr_pkt_len),
+        .i_hdr_timestamp  (hdr_timestamp),
+        .i_hdr_deq        (hdr_deq),
+        .i_tm_credit      (tm_credit),
+        .i_enable         (enable),
+        .i_init_done      (init_done),
+        .i_setting_hold   (setting_hold),
+        .i_first_table    (first_table),
+        .i_claim          (claim),
+        .i_ctrl_req_valid (ctrl_req_valid),
+        .i_ctrl_req       (ctrl_req),
+        .o_ctrl_req_ready (ctrl_req_ready),
+        .o_parser_in      (parser_in),
+        .o_credits        (credits),
+        .o_credit_overflow(credit_overflow),
+        .o_bad_hdr        (bad_hdr),
+        .o_pkt_in         (pkt_in),
+        .o_admit          (admit)
+    );
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -125,6 +165,9 @@ module pzl_ingress_tb;
   int unsigned                bad_seen;
   int unsigned                held_clocks;
   slot_kind_e                 kind_at            [int unsigned];
+  int unsigned                copies_seen        [          4];
+  int unsigned                egress_bad_seen;
+  int unsigned                records_checked;
   int unsigned                forced_claim_cycle;
 
   // container write by the package's byte numbering
@@ -139,6 +182,15 @@ module pzl_ingress_tb;
       end
     end
     phv.valid[idx] = 1'b1;
+  endfunction
+
+  function automatic logic [31:0] cont_value(phv_t phv, cont_idx_t idx);
+    logic [31:0] value;
+    value = '0;
+    for (int i = 0; i < cont_bytes(idx); i++) begin
+      value[8*i+:8] = phv.data[8*(cont_byte_base(idx)+i)+:8];
+    end
+    return value;
   endfunction
 
   function automatic bit rule_broken(logic [HDR_LEN_W-1:0] count, logic [PKT_LEN_W-1:0] len);
@@ -183,6 +235,22 @@ module pzl_ingress_tb;
       endcase
     end
     hdr_timestamp = next_timestamp();
+    if (EGRESS) new_deq();
+  endtask
+
+  // TM fields and the ingress word of a dequeued copy; kind 3 is never sent but is carried
+  task automatic new_deq();
+    logic [META_BITS-1:0] word;
+    for (int i = 0; i < META_BITS / 32; i++) begin
+      word[32*i+:32] = $urandom();
+    end
+    hdr_deq.meta = tm_meta_t'(word);
+    hdr_deq.queue_id = QUEUE_W'($urandom());
+    hdr_deq.copy = ($urandom_range(0, 19) == 0) ? 2'd3 : 2'($urandom_range(0, 2));
+    hdr_deq.rid = (hdr_deq.copy == COPY_MCAST) ? RID_W'($urandom()) : '0;
+    hdr_deq.enq_depth = QDEPTH_W'($urandom());
+    hdr_deq.deq_depth = QDEPTH_W'($urandom());
+    hdr_deq.enq_timestamp = hdr_timestamp - TS_W'($urandom_range(0, 5000));
   endtask
 
   task automatic new_ctrl();
@@ -251,13 +319,43 @@ module pzl_ingress_tb;
     put_cont(e.slot.phv, C_TS_HI, 32'(hdr_timestamp[47:32]));
     put_cont(e.slot.phv, C_MTIME_LO, mtime_model[31:0]);
     put_cont(e.slot.phv, C_MTIME_HI, 32'(mtime_model[47:32]));
-    put_cont(e.slot.phv, C_IN_PORT, 32'(hdr_port));
     put_cont(e.slot.phv, C_PKT_LEN, 32'(hdr_pkt_len));
     put_cont(e.slot.phv, C_BYTE_COUNT, 32'(hdr_byte_count));
+    if (EGRESS) begin
+      put_egress(e.slot.phv);
+    end else begin
+      put_cont(e.slot.phv, C_IN_PORT, 32'(hdr_port));
+    end
     e.slice = hdr_data;
     e.byte_count = hdr_byte_count;
     e.bad_hdr = rule_broken(hdr_byte_count, hdr_pkt_len);
     return e;
+  endfunction
+
+  // egress admission table: the ingress word, the copy's port and the TM fields
+  function automatic void put_egress(inout phv_t phv);
+    put_cont(phv, C_IN_PORT, 32'(hdr_deq.meta.in_port));
+    put_cont(phv, C_EGRESS_PORT, 32'(hdr_port));
+    put_cont(phv, C_MIRROR, 32'(hdr_deq.meta.mirror));
+    put_cont(phv, C_MCAST, 32'(hdr_deq.meta.mcast));
+    put_cont(phv, C_QUEUE, 32'(hdr_deq.queue_id));
+    put_cont(phv, C_FLAGS, 32'd0);
+    put_cont(phv, C_COLOR, 32'(hdr_deq.meta.color));
+    put_cont(phv, C_DIGEST_TYPE, 32'd0);
+    for (int i = 0; i < NUM_USER_META; i++) begin
+      put_cont(phv, cont_idx_t'(W_BASE + USER_META_FIRST_W + i), hdr_deq.meta.user[i]);
+    end
+    put_cont(phv, C_ARRIVAL_LO, hdr_deq.meta.timestamp[31:0]);
+    put_cont(phv, C_ARRIVAL_HI, 32'(hdr_deq.meta.timestamp[47:32]));
+    put_cont(phv, C_ENQ_TS_LO, hdr_deq.enq_timestamp[31:0]);
+    put_cont(phv, C_ENQ_TS_HI, 32'(hdr_deq.enq_timestamp[47:32]));
+    put_cont(phv, C_ENQ_DEPTH, 32'(hdr_deq.enq_depth));
+    put_cont(phv, C_DEQ_DEPTH, 32'(hdr_deq.deq_depth));
+    put_cont(phv, C_RID, 32'(hdr_deq.rid));
+    put_cont(phv, C_COPY, 32'(hdr_deq.copy));
+    put_cont(phv, C_IN_PARSE_ERR, 32'(hdr_deq.meta.parse_err));
+    copies_seen[hdr_deq.copy]++;
+    if (rule_broken(hdr_byte_count, hdr_pkt_len)) egress_bad_seen++;
   endfunction
 
   function automatic parser_in_t expected_ctrl();
@@ -271,6 +369,8 @@ module pzl_ingress_tb;
 
   task automatic compare_slot(parser_in_t e);
     bit same;
+    logic [31:0] got;
+    logic [31:0] want;
     same = (parser_in === e);
     if (!same) begin
       $display("  kind %0d exp %0d, next_table %0d exp %0d, bad %0b exp %0b, count %0d exp %0d",
@@ -280,7 +380,16 @@ module pzl_ingress_tb;
                parser_in.slot.phv.valid !== e.slot.phv.valid,
                parser_in.slot.phv.data !== e.slot.phv.data, parser_in.slice !== e.slice,
                parser_in.slot.ctrl !== e.slot.ctrl);
+      for (int c = 0; c < NUM_CONT; c++) begin
+        got  = cont_value(parser_in.slot.phv, cont_idx_t'(c));
+        want = cont_value(e.slot.phv, cont_idx_t'(c));
+        if (got !== want || parser_in.slot.phv.valid[c] !== e.slot.phv.valid[c]) begin
+          $display("  container %0d: %h valid %b, expected %h valid %b", c, got,
+                   parser_in.slot.phv.valid[c], want, e.slot.phv.valid[c]);
+        end
+      end
     end
+    if (e.slot.kind == SLOT_PKT) records_checked++;
     check(same, "parser input slot differs from the expected one");
   endtask
 
@@ -506,6 +615,7 @@ module pzl_ingress_tb;
   initial begin
     rst_n = 1'b0;
     hdr_valid = 1'b0;
+    hdr_deq = '0;
     last_accept = 1'b0;
     last_take = 1'b0;
     tm_credit = 1'b0;
@@ -738,8 +848,19 @@ module pzl_ingress_tb;
              errors, accepted, taken, overflows, clear_gaps);
     $display("header clocks held by a setting change %0d", held_clocks);
     $display("idle clocks of a read-and-clear moved past a claim %0d", gaps_moved);
+    $display("packet records compared %0d", records_checked);
+    if (EGRESS) begin
+      $display("egress copies: %0d original, %0d multicast, %0d mirror, %0d of kind 3",
+               copies_seen[0], copies_seen[1], copies_seen[2], copies_seen[3]);
+      $display("egress bad headers %0d", egress_bad_seen);
+      check(
+          copies_seen[COPY_ORIGINAL] > 100 && copies_seen[COPY_MCAST] > 100 &&
+                copies_seen[COPY_MIRROR] > 100 && copies_seen[3] > 10,
+          "a kind of copy rarely sent");
+      check(egress_bad_seen > 50, $sformatf("only %0d egress bad headers", egress_bad_seen));
+    end
     if (errors == 0 && checks >= PLANNED_CHECKS && clear_gaps > 0 && gaps_moved > 0 &&
-        held_clocks > 100) begin
+        held_clocks > 100 && records_checked > 1000) begin
       $display("PASS");
       $finish;
     end else begin
