@@ -1,7 +1,9 @@
 module pzl_ingress_formal
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
-(
+#(
+    parameter direction_e DIRECTION = DIR_INGRESS
+) (
     input logic                      i_clk,
     input logic                      i_rst_n,
     input logic                      i_hdr_valid,
@@ -30,7 +32,7 @@ module pzl_ingress_formal
   logic                      o_admit;
   parser_in_t                o_parser_in;
 
-  pzl_ingress u_dut (.*);
+  pzl_ingress #(.DIRECTION(DIRECTION)) u_dut (.*);
 
   // reset in the first clock
   logic first_r = 1'b1;
