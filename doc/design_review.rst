@@ -149,8 +149,10 @@ failing case, its severity, the fix, and the test or run that covers it.
      - Meters use the meter time, the wrap-safe running maximum of the
        accepted timestamps, written by the ingress.
      - ``ingress`` unit test (timestamps out of order and wrapping);
-       ``meter`` unit bench (elapsed time backwards and across the wrap);
-       ``top_counters_meters``.
+       ``ingress_egress`` unit test (the same on dequeue times);
+       ``make formal`` (``pzl_ingress`` and ``pzl_ingress_egress``,
+       ``a_ingress_meter_time``, proved by induction); ``meter`` unit bench
+       (elapsed time backwards and across the wrap); ``top_counters_meters``.
    * - R2-6
      - A packet one clock behind a meter profile write uses the old rates and
        writes them back, losing the control write.
