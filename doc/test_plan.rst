@@ -458,8 +458,9 @@ Test lists
 ==========
 
 ``dv/tests.mk`` holds two lists. ``make test``, the CI run, takes ``CI_TESTS``:
-every unit bench (twelve of them at two seeds, the reference model at one and
-the RAM wrappers at eight sizes), the target tests at their full figures
+every unit bench (twelve of them at two seeds, the admission bench also
+with the egress build at two seeds, the reference model at one and the RAM
+wrappers at eight sizes), the target tests at their full figures
 (``top_throughput`` and ``top_salu_throughput`` at 20,000 headers,
 ``top_latency``, ``top_dependencies``, ``top_ternary_commit``), every other
 top-level test at one seed and a CI length, and ``top_l2l3_ci_sva`` with the
@@ -706,6 +707,12 @@ Unit benches
        read-and-clear and its move past clocks that a re-entry claims, ready
        registered, intrinsic metadata, meter time with timestamps out of
        order and wrapping, bad headers, reset
+   * - ``ingress_egress``
+     - the ``ingress`` checks on the egress build, and every container and
+       valid bit of every packet against the table of the egress admission:
+       the copy's port, the TM fields and the ingress word of original,
+       multicast and mirror copies and of copy kind 3, bad headers
+       included, with the meter time taken from dequeue times
    * - ``csr``
      - every AXI4-Lite response, one write per two clocks, held commands and
        staging, held ring writes during a flip, refused changes, the
@@ -774,6 +781,17 @@ Unit benches
        no field for a register (the parser entry word numbers, ``IN_FLIGHT``,
        ``STAGE_STATUS``, the width and reset value of the digest ``RATE`` and
        ``BURST``), the header is compared with the specification alone
+
+The admission bench takes the build from its parameter ``DIRECTION`` (0 for
+the ingress, 1 for the egress), which ``ingress_egress`` and
+``ingress_egress_s2`` set with ``-GDIRECTION=1``. It instantiates the ingress
+build without a parameter and reads the unit only at its ports, so a netlist
+of either build can stand in for the RTL. The expected record of each packet
+is built container by container in the package's byte numbering, and a
+mismatch prints every container that differs. In the egress build every
+field of the ingress word is drawn at random, and the run must see more
+than 100 copies of each kind, more than 10 of kind 3 and more than 50 bad
+headers.
 
 Formal proofs
 =============
@@ -940,6 +958,27 @@ the ternary checker follows one entry drawn at every reset.
      - Under any header traffic a waiting control request is taken by its
        second clock, plus one clock for each clock meanwhile that a re-entry
        claims or that is owed to a read-and-clear.
+   * -
+     - ``a_ingress_record_valid``, ``a_ingress_record_data``
+     - induction, depth 4
+     -
+     - A packet slot, a bad header included, leaves with exactly the
+       intrinsic containers of the ingress table valid, holding the fields
+       sampled with its header, and every other container zero and invalid.
+   * -
+     - ``a_ingress_meter_time``
+     - induction, depth 4
+     -
+     - The meter time is the wrap-safe running maximum of the accepted
+       timestamps (strengthening).
+   * - ``pzl_ingress``, egress build, full size
+     - every assertion of the ingress build
+     - induction, depth 6
+     - control request held until taken
+     - As above, with the record of the egress admission table: the copy's
+       port, the TM fields and the ingress word sampled with the header,
+       the drop and digest containers zero, and every egress intrinsic
+       container valid on every packet slot.
    * - ``pzl_tcam_encoder``, 256 entries in groups of 16
      - ``a_enc_hit``, ``a_enc_lowest``
      - induction, depth 3
@@ -1022,6 +1061,18 @@ the ternary checker follows one entry drawn at every reset.
      -
      - Every claimed input slot is taken by a re-entry exactly 4 clocks
        later, and no re-entry takes a slot that was not claimed.
+
+The admission checker builds the expected intrinsic record of each packet
+from the fields it samples with the header, container by container from the
+table of its direction, and keeps its own meter time. The job
+``pzl_ingress_egress`` proves the egress build through the harness's
+``DIRECTION`` parameter. Its depth of 6 lets the base case carry a packet from
+reset to the output (a credit, the registered ready, the header taken and two
+clocks in the unit), so a wrong record ends in a counterexample from reset.
+At depth 4 the same fault leaves only the induction step failing, which the
+runner also reports as a failure. The egress build's own assertions in
+``pzl_ingress`` compare the containers with the fields two clocks back and
+run in simulation only.
 
 The ternary proof runs at four entries, two pairs that can each be chained,
 with the key, value, mask and action fields at full width. The checker follows
@@ -1325,6 +1376,11 @@ line that now does that job. The rows below have been carried in this way.
    * - Row
      - Line it was drawn on
      - Line it is applied to now
+   * - M02
+     - the valid bit of the upper meter time container in the output slot
+       of ``pzl_ingress.sv``
+     - the same bit in ``common_phv``, the containers that both directions
+       write (line 259)
    * - M26
      - the write-data register ``wdata_r`` of ``pzl_action_fetch.sv``, shared
        by the action-data and instruction RAMs
@@ -1354,7 +1410,7 @@ line that now does that job. The rows below have been carried in this way.
      - the header-ready term ``!ctrl_slot_nxt & !clear_gap`` of
        ``pzl_ingress.sv``
      - the same term with the owed idle clock, ``!ctrl_slot_nxt & !gap_due``
-       (line 148)
+       (line 169)
 
 M26, M36, M51 and M52 had left the table with their lines and were put back
 under their own ids. The job of the shared write-data register is now split
