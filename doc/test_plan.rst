@@ -1468,6 +1468,25 @@ M100 and M101 are killed by the ``ternary`` bench and M103 by
 one entry, whose mask bit falls past the end of the mask, and is proved on
 ``pzl_ternary`` with its two entry banks, encoder and RAM as black boxes.
 
+M104 to M109 were drawn (``--since``) on the lines of the egress admission and
+the pipeline core. M104 and M105 clear the valid bit of an egress-only
+container, a line that only the egress build has, and the ``ingress`` bench
+runs them without an error, so ``ingress_egress`` kills them. M106 inverts the
+choice of build and M107 sets every container of the common record, and
+``ingress_egress`` kills both. M108 builds every stage but stage 0 as the
+first stage in ``pzl_core.sv`` and is killed by the stage assertion of the
+first-stage build in the first clocks of ``top_l2l3_ci``. M109 ties the TM
+fields of the ingress top to ones instead of zeros, which the ingress build
+never reads, and is proved on ``pzl_top`` with the control unit, parser,
+stages, deparser and digest unit as black boxes. Its partition rules
+(``dv/mutants/eqy/pzl_top.eqy``) merge the buses between the boxes, the
+admission registers and the outputs, which leaves eight partitions. The
+package's only candidate lines are the two values of ``direction_e``, where
+every operator of the list gives two names the same value, which does not
+build, so no row was drawn there. The control unit's new lines and
+``pzl_egress_top.sv`` hold no operator of the list, so no row needs an egress
+top-level test.
+
 M52 is proved on ``pzl_stage_state`` with the two SALUs, the counter and the
 meter as black boxes. The same proof applied to M51, whose container compare
 sits on the next line, ends with the laid-over outputs different, so the
