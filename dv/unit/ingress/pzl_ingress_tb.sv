@@ -24,6 +24,7 @@ module pzl_ingress_tb
   logic       [PKT_LEN_W-1:0] hdr_pkt_len;
   logic       [     TS_W-1:0] hdr_timestamp;
   tm_deq_t                    hdr_deq;
+  logic       [META_BITS-1:0] hdr_word;
   logic                       tm_credit;
   logic                       enable;
   logic                       init_done;
@@ -240,11 +241,10 @@ module pzl_ingress_tb
 
   // TM fields and the ingress word of a dequeued copy; kind 3 is never sent but is carried
   task automatic new_deq();
-    logic [META_BITS-1:0] word;
     for (int i = 0; i < META_BITS / 32; i++) begin
-      word[32*i+:32] = $urandom();
+      hdr_word[32*i+:32] = $urandom();
     end
-    hdr_deq.meta = tm_meta_t'(word);
+    hdr_deq.meta = tm_meta_t'(hdr_word);
     hdr_deq.queue_id = QUEUE_W'($urandom());
     hdr_deq.copy = ($urandom_range(0, 19) == 0) ? 2'd3 : 2'($urandom_range(0, 2));
     hdr_deq.rid = (hdr_deq.copy == COPY_MCAST) ? RID_W'($urandom()) : '0;
@@ -342,8 +342,9 @@ module pzl_ingress_tb
     put_cont(phv, C_FLAGS, 32'd0);
     put_cont(phv, C_COLOR, 32'(hdr_deq.meta.color));
     put_cont(phv, C_DIGEST_TYPE, 32'd0);
+    // user metadata by its bit positions in the word, W48 from bits 287:256
     for (int i = 0; i < NUM_USER_META; i++) begin
-      put_cont(phv, cont_idx_t'(W_BASE + USER_META_FIRST_W + i), hdr_deq.meta.user[i]);
+      put_cont(phv, cont_idx_t'(W_BASE + USER_META_FIRST_W + i), hdr_word[256+32*i+:32]);
     end
     put_cont(phv, C_ARRIVAL_LO, hdr_deq.meta.timestamp[31:0]);
     put_cont(phv, C_ARRIVAL_HI, 32'(hdr_deq.meta.timestamp[47:32]));
