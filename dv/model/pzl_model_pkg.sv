@@ -11,6 +11,14 @@ package pzl_model_pkg;
     bit [PORT_W-1:0]    port;
     bit [PKT_LEN_W-1:0] pkt_len;
     bit [TS_W-1:0]      timestamp;
+    // fields from the TM, read by the egress admission only
+    bit [META_BITS-1:0] meta;
+    bit [QUEUE_W-1:0]   queue;
+    bit [1:0]           copy;
+    bit [RID_W-1:0]     rid;
+    bit [QDEPTH_W-1:0]  enq_depth;
+    bit [QDEPTH_W-1:0]  deq_depth;
+    bit [TS_W-1:0]      enq_timestamp;
   } hdr_in_t;
 
   typedef struct {
@@ -253,6 +261,9 @@ package pzl_model_pkg;
 
   class pzl_model;
 
+    // the block modelled, kept across resets
+    direction_e direction;
+
     // global registers
     bit ctrl_enable;
     bit ctrl_deep;
@@ -309,8 +320,13 @@ package pzl_model_pkg;
     match_res_t last_result[NUM_STAGES];
     pkt_ctx_t last_ctx;
 
-    function new();
+    function new(direction_e block = DIR_INGRESS);
+      direction = block;
       reset();
+    endfunction
+
+    function bit [31:0] id_value();
+      return (direction == DIR_EGRESS) ? ID_EGRESS_VALUE : ID_VALUE;
     endfunction
 
     function void reset();
@@ -578,7 +594,7 @@ package pzl_model_pkg;
       offset = {addr[11:2], 2'b00};
       if (addr[19:12] == 8'h00) begin
         case (offset)
-          REG_ID: return ID_VALUE;
+          REG_ID: return id_value();
           REG_CTRL: return {24'h0, ctrl_first_table, 2'b00, ctrl_deep, ctrl_enable};
           REG_IRQ_EN: return 32'(irq_en);
           REG_ERR_STATUS: return 32'(err_status);
@@ -966,6 +982,33 @@ package pzl_model_pkg;
       cont_set(ctx.phv, C_IN_PORT, {23'h0, h.port});
       cont_set(ctx.phv, C_PKT_LEN, {18'h0, h.pkt_len});
       cont_set(ctx.phv, C_BYTE_COUNT, {23'h0, h.byte_count});
+      if (direction == DIR_EGRESS) egress_admission(h, ctx);
+    endfunction
+
+    // egress containers from the TM fields and the ingress word
+    function void egress_admission(hdr_in_t h, inout pkt_ctx_t ctx);
+      tm_meta_t word;
+      word = tm_meta_t'(h.meta);
+      cont_set(ctx.phv, C_IN_PORT, {23'h0, word.in_port});
+      cont_set(ctx.phv, C_EGRESS_PORT, {23'h0, h.port});
+      cont_set(ctx.phv, C_MIRROR, {16'h0, word.mirror});
+      cont_set(ctx.phv, C_MCAST, {16'h0, word.mcast});
+      cont_set(ctx.phv, C_QUEUE, {24'h0, h.queue});
+      cont_set(ctx.phv, C_FLAGS, 0);
+      cont_set(ctx.phv, C_DIGEST_TYPE, 0);
+      cont_set(ctx.phv, C_COLOR, {24'h0, word.color});
+      for (int i = 0; i < NUM_USER_META; i++) begin
+        cont_set(ctx.phv, W_BASE + USER_META_FIRST_W + i, word.user[i]);
+      end
+      cont_set(ctx.phv, C_ARRIVAL_LO, word.timestamp[31:0]);
+      cont_set(ctx.phv, C_ARRIVAL_HI, {16'h0, word.timestamp[47:32]});
+      cont_set(ctx.phv, C_ENQ_TS_LO, h.enq_timestamp[31:0]);
+      cont_set(ctx.phv, C_ENQ_TS_HI, {16'h0, h.enq_timestamp[47:32]});
+      cont_set(ctx.phv, C_ENQ_DEPTH, {16'h0, h.enq_depth});
+      cont_set(ctx.phv, C_DEQ_DEPTH, {16'h0, h.deq_depth});
+      cont_set(ctx.phv, C_RID, {16'h0, h.rid});
+      cont_set(ctx.phv, C_COPY, {30'h0, h.copy});
+      cont_set(ctx.phv, C_IN_PARSE_ERR, {24'h0, word.parse_err});
     endfunction
 
     // parser

@@ -7,7 +7,7 @@ module tb_model;
   import pzl_programs_pkg::*;
   import pzl_hex_reader_pkg::*;
 
-  localparam int unsigned EXPECTED_CHECKS = 399;
+  localparam int unsigned EXPECTED_CHECKS = 465;
 
   int unsigned checks;
   int unsigned failures;
@@ -1786,6 +1786,202 @@ module tb_model;
     check(model.meter_row(3, 1023) == 0, "init zeroes a meter row");
   endtask
 
+  // egress admission, values written out from the table of the specification
+
+  // ingress word placed by the bit positions of the metadata table
+  function automatic bit [META_BITS-1:0] ingress_word(
+      bit [8:0] in_port, bit [15:0] mirror, bit [15:0] mcast, bit [7:0] color, bit [47:0] arrival,
+      bit [7:0] parse_err, bit [31:0] user0);
+    bit [META_BITS-1:0] word;
+    word          = '0;
+    word[8:0]     = 9'h1FF;
+    word[16:9]    = 8'hEE;
+    word[17]      = 1'b1;
+    word[33:18]   = mirror;
+    word[49:34]   = mcast;
+    word[57:50]   = color;
+    word[65:58]   = 8'h77;
+    word[113:66]  = arrival;
+    word[122:114] = in_port;
+    word[136:123] = 14'd3000;
+    word[145:137] = 9'd200;
+    word[154:146] = 9'd54;
+    word[163:155] = 9'd60;
+    word[172:165] = parse_err;
+    word[184:173] = 12'hABC;
+    for (int i = 0; i < 8; i++) word[256+32*i+:32] = user0 + 32'(i);
+    return word;
+  endfunction
+
+  function automatic hdr_in_t egress_header(bit [47:0] dequeue, bit [8:0] byte_count);
+    hdr_in_t h;
+    h = make_header('{8'h10, 8'h20, 8'h30, 8'h40}, byte_count, 9'h123, dequeue);
+    h.pkt_len = 14'd1500;
+    h.meta =
+        ingress_word(9'h1A5, 16'hB00C, 16'h0D0E, 8'h02, 48'h9000_1234_5678, 8'h03, 32'hC0DE_0000);
+    h.queue = 8'h5A;
+    h.copy = 2'd1;
+    h.rid = 16'hBEEF;
+    h.enq_depth = 16'h0400;
+    h.deq_depth = 16'h0011;
+    h.enq_timestamp = 48'h0000_0000_4000;
+    return h;
+  endfunction
+
+  // the containers valid on every egress packet before any stage
+  function automatic void egress_valid_set(output bit [NUM_CONT-1:0] set);
+    int unsigned conts[$];
+    conts = '{
+        W_BASE + 63,
+        H_BASE + 95,
+        W_BASE + 62,
+        H_BASE + 94,
+        H_BASE + 93,
+        H_BASE + 92,
+        H_BASE + 91,
+        H_BASE + 90,
+        H_BASE + 89,
+        H_BASE + 88,
+        H_BASE + 87,
+        H_BASE + 86,
+        B_BASE + 63,
+        B_BASE + 62,
+        B_BASE + 61,
+        B_BASE + 60,
+        W_BASE + 61,
+        H_BASE + 85,
+        W_BASE + 60,
+        H_BASE + 84,
+        H_BASE + 83,
+        H_BASE + 82,
+        H_BASE + 81,
+        B_BASE + 59,
+        B_BASE + 58
+    };
+    set = '0;
+    foreach (conts[i]) set[conts[i]] = 1'b1;
+    for (int i = 48; i <= 55; i++) set[W_BASE+i] = 1'b1;
+  endfunction
+
+  task automatic test_egress();
+    pzl_model model;
+    pzl_model ingress;
+    hdr_in_t h;
+    tm_out_t out;
+    digest_rec_t dig;
+    bit [NUM_CONT-1:0] valid_set;
+    bit [NUM_CONT-1:0] ingress_set;
+    model   = new(DIR_EGRESS);
+    ingress = new();
+
+    check_value(model.reg_read(GLOBAL_BASE + REG_ID), 32'h505A_4C02, "egress ID");
+    model.reset();
+    check_value(model.reg_read(GLOBAL_BASE + REG_ID), 32'h505A_4C02, "egress ID after reset");
+    check_value(ingress.reg_read(GLOBAL_BASE + REG_ID), 32'h505A_4C01, "ingress ID");
+
+    // every admitted container, no parser entry so the parse misses
+    h = egress_header(48'h0001_0000_5000, 4);
+    model.packet(h, out, dig);
+    egress_valid_set(valid_set);
+    check_value(model.last_phv.valid[NUM_CONT-1:128], valid_set[NUM_CONT-1:128],
+                "egress valid bits 223:128");
+    check_value(model.last_phv.valid[127:64], valid_set[127:64], "egress valid bits 127:64");
+    check_value(model.last_phv.valid[63:0], valid_set[63:0], "egress valid bits 63:0");
+    check_value(cont_get(model.last_phv, W_BASE + 63), 32'h0000_5000, "W63 dequeue time");
+    check_value(cont_get(model.last_phv, H_BASE + 95), 16'h0001, "H95 dequeue time");
+    check_value(cont_get(model.last_phv, W_BASE + 62), 32'h0000_5000, "W62 meter time");
+    check_value(cont_get(model.last_phv, H_BASE + 94), 16'h0001, "H94 meter time");
+    check_value(cont_get(model.last_phv, H_BASE + 93), 16'h01A5, "H93 ingress port of the word");
+    check_value(cont_get(model.last_phv, H_BASE + 92), 16'd1500, "H92 queued length");
+    check_value(cont_get(model.last_phv, H_BASE + 91), 16'd4, "H91 byte count");
+    check_value(cont_get(model.last_phv, H_BASE + 90), 16'd1, "H90 parser miss");
+    check_value(cont_get(model.last_phv, H_BASE + 89), 16'd0, "H89 payload offset");
+    check_value(cont_get(model.last_phv, H_BASE + 88), 16'h0123, "H88 egress port");
+    check_value(cont_get(model.last_phv, H_BASE + 87), 16'hB00C, "H87 mirror");
+    check_value(cont_get(model.last_phv, H_BASE + 86), 16'h0D0E, "H86 multicast group");
+    check_value(cont_get(model.last_phv, B_BASE + 63), 8'h5A, "B63 queue");
+    check_value(cont_get(model.last_phv, B_BASE + 62), 8'h00, "B62 no drop");
+    check_value(cont_get(model.last_phv, B_BASE + 61), 8'h02, "B61 color");
+    check_value(cont_get(model.last_phv, B_BASE + 60), 8'h00, "B60 no digest");
+    for (int i = 0; i < 8; i++) begin
+      check_value(cont_get(model.last_phv, W_BASE + 48 + i), 32'hC0DE_0000 + 32'(i), $sformatf(
+                  "W%0d user word", 48 + i));
+    end
+    check_value(cont_get(model.last_phv, W_BASE + 61), 32'h1234_5678, "W61 arrival time");
+    check_value(cont_get(model.last_phv, H_BASE + 85), 16'h9000, "H85 arrival time");
+    check_value(cont_get(model.last_phv, W_BASE + 60), 32'h0000_4000, "W60 enqueue time");
+    check_value(cont_get(model.last_phv, H_BASE + 84), 16'h0000, "H84 enqueue time");
+    check_value(cont_get(model.last_phv, H_BASE + 83), 16'h0400, "H83 enqueue depth");
+    check_value(cont_get(model.last_phv, H_BASE + 82), 16'h0011, "H82 dequeue depth");
+    check_value(cont_get(model.last_phv, H_BASE + 81), 16'hBEEF, "H81 replication id");
+    check_value(cont_get(model.last_phv, B_BASE + 59), 8'h01, "B59 kind of copy");
+    check_value(cont_get(model.last_phv, B_BASE + 58), 8'h03, "B58 ingress parse error");
+    check_value(cont_get(model.last_phv, H_BASE + 80), 0, "H80 untouched");
+    check_value(cont_get(model.last_phv, W_BASE + 59), 0, "W59 untouched");
+    check_value(cont_get(model.last_phv, B_BASE + 57), 0, "B57 untouched");
+
+    // the metadata word that leaves with no program
+    check_value(out.meta[8:0], 9'h123, "egress_port out");
+    check_value(out.meta[16:9], 8'h5A, "egress_queue out");
+    check_value(out.meta[17], 0, "drop out");
+    check_value(out.meta[65:58], 0, "digest_type out");
+    check_value(out.meta[113:66], 48'h0001_0000_5000, "timestamp out");
+    check_value(out.meta[122:114], 9'h1A5, "in_port out");
+    check_value(out.meta[136:123], 14'd1500, "pkt_len out");
+    check_value(out.meta[287:256], 32'hC0DE_0000, "user word 0 out");
+
+    // a copy of kind 3 is carried as received
+    h.copy = 2'd3;
+    model.packet(h, out, dig);
+    check_value(cont_get(model.last_phv, B_BASE + 59), 8'h03, "B59 kind 3 carried");
+
+    // the meter time follows the dequeue times only
+    h.timestamp = 48'h0001_0000_4FF0;
+    h.enq_timestamp = 48'h7000_0000_0000;
+    model.packet(h, out, dig);
+    check_value(cont_get(model.last_phv, W_BASE + 63), 32'h0000_4FF0, "earlier dequeue time");
+    check_value(cont_get(model.last_phv, W_BASE + 62), 32'h0000_5000, "meter time held");
+    h.timestamp = 48'h0001_0000_6000;
+    model.packet(h, out, dig);
+    check_value(cont_get(model.last_phv, W_BASE + 62), 32'h0000_6000, "meter time advances");
+
+    // bad headers: byte count 0 and above the queued length, only the admitted containers valid
+    h.byte_count = 0;
+    model.packet(h, out, dig);
+    check_value(model.last_phv.valid[NUM_CONT-1:128], valid_set[NUM_CONT-1:128],
+                "bad header valid bits 223:128");
+    check_value(model.last_phv.valid[127:0], valid_set[127:0], "bad header valid bits 127:0");
+    check_value(cont_get(model.last_phv, H_BASE + 90), 16'd4, "bad header BAD_HDR");
+    check_value(cont_get(model.last_phv, H_BASE + 91), 16'd0, "bad header byte count");
+    check_value(cont_get(model.last_phv, H_BASE + 81), 16'hBEEF, "bad header admitted rid");
+    h.byte_count = 9'd4;
+    h.pkt_len = 14'd3;
+    model.packet(h, out, dig);
+    check_value(cont_get(model.last_phv, H_BASE + 90), 16'd4, "byte count above queued length");
+    check(model.err_status[ESRC_BAD_HDR] && model.err_count[ESRC_BAD_HDR] == 2,
+          "bad_hdr raised twice");
+
+    // the ingress ignores the TM fields
+    h = egress_header(48'h0001_0000_5000, 4);
+    ingress.packet(h, out, dig);
+    ingress_set = '0;
+    ingress_set[W_BASE+63] = 1'b1;
+    ingress_set[H_BASE+95] = 1'b1;
+    ingress_set[W_BASE+62] = 1'b1;
+    ingress_set[H_BASE+94] = 1'b1;
+    ingress_set[H_BASE+93] = 1'b1;
+    ingress_set[H_BASE+92] = 1'b1;
+    ingress_set[H_BASE+91] = 1'b1;
+    ingress_set[H_BASE+90] = 1'b1;
+    ingress_set[H_BASE+89] = 1'b1;
+    check_value(ingress.last_phv.valid[NUM_CONT-1:128], ingress_set[NUM_CONT-1:128],
+                "ingress valid bits 223:128");
+    check_value(ingress.last_phv.valid[127:0], ingress_set[127:0], "ingress valid bits 127:0");
+    check_value(cont_get(ingress.last_phv, H_BASE + 93), 16'h0123, "ingress port from the port");
+    check_value(cont_get(ingress.last_phv, H_BASE + 81), 0, "ingress H81 zero");
+    check_value(cont_get(ingress.last_phv, W_BASE + 48), 0, "ingress W48 zero");
+  endtask
+
   initial begin
     checks   = 0;
     failures = 0;
@@ -1813,6 +2009,7 @@ module tb_model;
     test_meter();
     test_stage_regs();
     test_init();
+    test_egress();
     if (failures == 0 && checks == EXPECTED_CHECKS) begin
       $display("PASS: %0d checks", checks);
     end else begin
