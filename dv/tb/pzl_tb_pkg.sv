@@ -166,6 +166,39 @@ package pzl_tb_pkg;
     return h;
   endfunction
 
+  // plausible TM fields of an egress header; the dequeue time is the header's timestamp
+  function automatic hdr_in_t random_tm_fields(hdr_in_t h);
+    tm_meta_t word;
+    word = tm_meta_t'({
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    });
+    word.reserved = '0;
+    word.parse_err = 8'($urandom_range(4, 0));
+    h.meta = word;
+    h.queue = QUEUE_W'($urandom);
+    h.copy = 2'($urandom_range(2, 0));
+    h.rid = (h.copy == COPY_MCAST) ? RID_W'($urandom) : '0;
+    h.enq_depth = QDEPTH_W'($urandom);
+    h.deq_depth = QDEPTH_W'($urandom);
+    h.enq_timestamp = h.timestamp - TS_W'($urandom_range(100000, 0));
+    return h;
+  endfunction
+
   // metadata field names for mismatch reports
   function automatic string meta_diff(bit [META_BITS-1:0] seen, bit [META_BITS-1:0] exp);
     tm_meta_t s;

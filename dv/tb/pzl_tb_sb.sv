@@ -3,7 +3,9 @@ module pzl_tb_sb
   import pzl_phv_pkg::*;
   import pzl_model_pkg::*;
   import pzl_tb_pkg::*;
-(
+#(
+    parameter direction_e DIRECTION = DIR_INGRESS
+) (
     input logic       i_clk,
     input logic       i_rst_n,
     input longint     i_cycle,
@@ -48,15 +50,15 @@ module pzl_tb_sb
 
   // packets that the test compares itself, still checked here for order and latency
   bit          hand_off = 1'b0;
-  bit          handed_q           [$];
-  accepted_t   hand_in_q          [$];
-  tm_rx_t      hand_rx_q          [$];
+  bit          handed_q          [$];
+  accepted_t   hand_in_q         [$];
+  tm_rx_t      hand_rx_q         [$];
 
   // a corrupted expectation, to show that a mismatch fails the test
   bit          selftest = 1'b0;
 
   initial begin
-    model = new();
+    model = new(DIRECTION);
     selftest = $test$plusargs("sb_selftest");
   end
 

@@ -4,6 +4,7 @@ module tb;
   import pzl_tb_pkg::*;
 
   localparam real ClockPeriod = 2.778;
+  localparam direction_e DIRECTION = DIR_INGRESS;
 
   logic                     clk;
   logic                     rst_n;

@@ -65,7 +65,7 @@ module pzl_test
     fork
       tb.u_drv.wait_init(20000, 64);
     join_none
-    tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_ID), ID_VALUE);
+    tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_ID), tb.u_sb.model.id_value());
   endtask
 
   // every header out, every record counted

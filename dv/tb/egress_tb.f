@@ -1,0 +1,3 @@
+-f rtl/pzl_egress_top.f
+-f dv/tb/egress_bench.f
+-f dv/cover/cover.f
