@@ -1,0 +1,632 @@
+module pzl_sys_test
+  import pzl_pkg::*;
+  import pzl_phv_pkg::*;
+  import pzl_cfg_pkg::*;
+  import pzl_model_pkg::*;
+  import pzl_programs_pkg::*;
+  import pzl_tb_pkg::*;
+  import pzl_sys_pkg::*;
+();
+
+  localparam int unsigned Ingress = 0;
+  localparam int unsigned Egress = 1;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam int unsigned NumTables = 4;
+  localparam table_e StateTables[NumTables] = '{TBL_SALU0, TBL_SALU1, TBL_COUNTER, TBL_METER};
+  localparam int unsigned COPY_W = 256;
+  localparam string BlockNames[2] = '{"ingress", "egress"};
+
+  // the stage that both programs run in, and its miss resources
+  localparam int unsigned ProgStage = 0;
+  localparam bit [4:0] ActMiss = 5'd1;
+  localparam int unsigned MissAdRow = 7;
+  localparam int unsigned MissResource = 5;
+  localparam bit [15:0] PushedVid = 16'h0ABC;
+
+  string       test_name = "system";
+  int unsigned seed = 1;
+  longint      test_errors = 0;
+  longint      test_checks = 0;
+  longint      sent = 0;
+  longint      rows_compared = 0;
+  longint      rows_nonzero = 0;
+  longint      rows_bad = 0;
+  longint      touched_reads = 0;
+
+  // packets planned of each kind
+  int unsigned planned_oversize = 0;
+  int unsigned planned_same_port_mirror = 0;
+
+  function automatic void expect_that(bit ok, string msg);
+    test_checks++;
+    if (!ok) begin
+      test_errors++;
+      $error("test: %s", msg);
+    end
+  endfunction
+
+  function automatic pzl_model block_model(int unsigned block);
+    return (block == Ingress) ? tb.u_sb_ingress.model : tb.u_sb_egress.model;
+  endfunction
+
+  // register access of one block
+  task automatic write_resp(input int unsigned block, input logic [19:0] addr,
+                            input logic [31:0] data, output logic [1:0] resp);
+    if (block == Ingress) tb.u_axil_ingress.write(addr, data, 4'hF, resp);
+    else tb.u_axil_egress.write(addr, data, 4'hF, resp);
+    if (resp == RespOkay) block_model(block).reg_write(addr, data);
+  endtask
+
+  task automatic wr(input int unsigned block, input logic [19:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    write_resp(block, addr, data, resp);
+    expect_that(resp == RespOkay, $sformatf("%s: write %05h answered %0d", BlockNames[block], addr,
+                                            resp));
+  endtask
+
+  task automatic rd(input int unsigned block, input logic [19:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    if (block == Ingress) tb.u_axil_ingress.read(addr, data, resp);
+    else tb.u_axil_egress.read(addr, data, resp);
+    expect_that(resp == RespOkay, $sformatf("%s: read %05h answered %0d", BlockNames[block], addr,
+                                            resp));
+  endtask
+
+  task automatic rd_expect(input int unsigned block, input logic [19:0] addr,
+                           input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    rd(block, addr, data);
+    expect_that(data == expected, $sformatf("%s: %s read %08h, expected %08h", BlockNames[block],
+                                            what, data, expected));
+  endtask
+
+  task automatic wait_status(input int unsigned block, input int unsigned bit_index,
+                             input string what);
+    logic [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      if (polls != 0) repeat (32) @(posedge tb.clk);
+      rd(block, GLOBAL_BASE + 20'(REG_STATUS), status);
+      polls++;
+    end while (!status[bit_index] && polls < 2000);
+    expect_that(status[bit_index], $sformatf("%s: STATUS.%s never set", BlockNames[block], what));
+  endtask
+
+  task automatic wait_cmd_idle(input int unsigned block);
+    logic [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      rd(block, GLOBAL_BASE + 20'(REG_CMD_STATUS), status);
+      polls++;
+    end while (status[0] && polls < 5000);
+    expect_that(!status[0], $sformatf("%s: CMD_STATUS.busy never cleared", BlockNames[block]));
+  endtask
+
+  // a program item by item; instruction chunks of all zeros are left as initialization wrote them
+  task automatic run_program(input int unsigned block, input prog_t prog);
+    /*verilator no_inline_task*/
+    reg_write_t writes[$];
+    prog_t      kept;
+    foreach (prog[n]) begin
+      if (!(prog[n].kind == ITEM_CMD && prog[n].op == OP_WRITE && prog[n].tbl == TBL_INSTR &&
+            prog[n].cmd_data == '0))
+        kept.push_back(prog[n]);
+    end
+    expand(kept, writes);
+    foreach (writes[i]) wr(block, writes[i].addr, writes[i].data);
+  endtask
+
+  // a table row read through the staging registers, against the model at its slot
+  task automatic table_read(input int unsigned block, input int unsigned stage,
+                            input table_e tbl, input int unsigned row, input int unsigned words);
+    /*verilator no_inline_task*/
+    logic      [31:0] word;
+    read_ret_t        expected;
+    wr(block, GLOBAL_BASE + 20'(REG_CMD_ADDR), 32'(row));
+    wr(block, GLOBAL_BASE + 20'(REG_CMD),
+       (32'(stage) << CMD_STAGE_LSB) | (32'(tbl) << CMD_TABLE_LSB) | (32'(OP_READ) << CMD_OP_LSB));
+    wait_cmd_idle(block);
+    if (block == Ingress) begin
+      expect_that(tb.u_sb_ingress.read_q.size() != 0, "ingress: read with no read slot");
+      if (tb.u_sb_ingress.read_q.size() != 0) expected = tb.u_sb_ingress.read_q.pop_front();
+    end else begin
+      expect_that(tb.u_sb_egress.read_q.size() != 0, "egress: read with no read slot");
+      if (tb.u_sb_egress.read_q.size() != 0) expected = tb.u_sb_egress.read_q.pop_front();
+    end
+    for (int unsigned i = 0; i < words; i++) begin
+      rd(block, GLOBAL_BASE + 20'(REG_STAGING) + 20'(4 * i), word);
+      expect_that(word == expected.data[32*i+:32], $sformatf(
+                  "%s: stage %0d table %0d row %0d word %0d read %08h, model %08h",
+                  BlockNames[block], stage, tbl, row, i, word, expected.data[32*i+:32]));
+    end
+    touched_reads++;
+  endtask
+
+  // programs
+
+  function automatic void parse_prog(inout prog_t prog);
+    parser_entry_t entries[$];
+    parser_entry_t entry;
+    entries.push_back(ethernet_entry(ST_ETH, 16'h8100, 1, ST_VLAN0, 2, 0));
+    entries.push_back(ethernet_entry(ST_ETH, 16'h0800, 1, ST_IPV4, 0, 0));
+    entries.push_back(ethernet_entry(ST_ETH, 16'h0000, 0, ST_END, 0, 1));
+    entries.push_back(vlan_entry(0, 16'h0800, 1, ST_IPV4, 0, 0));
+    entries.push_back(vlan_entry(0, 16'h0000, 0, ST_END, 0, 1));
+    entry = parser_entry(ST_IPV4, {4'h4, 4'd5, 24'h0}, 32'hFF00_0000, ST_IPV4_REST + 5, 8, 1, 0);
+    add_extract(entry, C_IPV4_VER_IHL, 0);
+    add_extract(entry, C_IPV4_TOS, 1);
+    add_extract(entry, C_IPV4_LEN, 2);
+    add_extract(entry, C_IPV4_ID, 4);
+    add_extract(entry, C_IPV4_FRAG, 6);
+    entries.push_back(entry);
+    entries.push_back(ipv4_rest_entry(5, 8'd17, 1, ST_UDP, 0));
+    entries.push_back(ipv4_rest_entry(5, 8'd0, 0, ST_END, 1));
+    entry = parser_entry(ST_UDP, 0, 0, ST_END, 8, 0, 1);
+    add_extract(entry, C_UDP_SPORT, 0);
+    add_extract(entry, C_UDP_DPORT, 2);
+    add_extract(entry, C_UDP_LEN, 4);
+    add_extract(entry, C_UDP_CSUM, 6);
+    entries.push_back(entry);
+    foreach (entries[i]) parser_entry_prog(prog, i, entries[i]);
+    prog.push_back(reg_item(PARSER_BASE + PREG_CFG, {16'h0, ETH_TYPE_LA_OFFSET, ST_ETH}));
+  endfunction
+
+  // every packet misses the empty exact table of the stage and runs the miss action, which
+  // counts and meters it on one resource
+  function automatic void miss_stage_prog(inout prog_t prog, input vliw_slot_t slots[NUM_CONT],
+                                          input bit [AD_W-1:0] ad);
+    int unsigned conts[$];
+    stage_cfg_t  cfg;
+    mac_key(conts);
+    cfg = exact_cfg(conts, 32'h5EED_0001, TABLE_END, TABLE_END, ActMiss);
+    cfg.miss_ad_addr = MissAdRow;
+    cfg.miss_res_idx = MissResource;
+    stage_cfg_prog(prog, ProgStage, cfg);
+    prog.push_back(reg_item(stage_addr(ProgStage, SREG_ACTION_MAP), 32'h0000_C000));
+    prog.push_back(flip_item(12'(1 << ProgStage)));
+    instr_prog(prog, ProgStage, ActMiss, slots);
+    ad_prog(prog, ProgStage, MissAdRow, ad);
+  endfunction
+
+  // a VLAN tag pushed on every packet, and the TM's decisions taken from header fields
+  function automatic void ingress_prog(inout prog_t prog);
+    vliw_slot_t    slots[NUM_CONT];
+    bit [AD_W-1:0] ad;
+    parse_prog(prog);
+    deparser_prog(prog);
+    foreach (slots[c]) slots[c] = '0;
+    slots[C_ETH_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h8100);
+    slots[C_VLAN0_TCI] = vliw_slot(VOP_SET, BSRC_IMM, 0, PushedVid);
+    slots[C_VLAN0_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h0800);
+    slots[C_EGRESS_PORT] = vliw_slot(VOP_AND, BSRC_IMM, 0, 16'(TM_PORTS - 1),
+                                     group_index(C_UDP_SPORT));
+    slots[C_QUEUE] = vliw_slot(VOP_AND, BSRC_IMM, 0, 16'(TM_QUEUES - 1), group_index(C_IPV4_TOS));
+    slots[C_MCAST] = vliw_slot(VOP_AND, BSRC_IMM, 0, 16'h3, group_index(C_UDP_DPORT));
+    slots[C_MIRROR] = vliw_slot(VOP_AND, BSRC_IMM, 0, 16'h3, group_index(C_IPV4_ID));
+    slots[C_FLAGS] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_IPV4_TTL));
+    slots[W_BASE+48] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_IPV4_SRC));
+    slots[W_BASE+49] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_IPV4_DST));
+    slots[W_BASE+50] = vliw_slot(VOP_SET, BSRC_ACTION_DATA, 0);
+    slots[W_BASE+51] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_TS_LO));
+    ad = '0;
+    ad[31:0] = 32'hB21D_6E00;
+    miss_stage_prog(prog, slots, ad);
+  endfunction
+
+  // the egress intrinsic containers written into the header and the user words, and a drop
+  // from bit 1 of the ttl
+  function automatic void egress_prog(inout prog_t prog);
+    vliw_slot_t slots[NUM_CONT];
+    parse_prog(prog);
+    deparser_prog(prog);
+    foreach (slots[c]) slots[c] = '0;
+    slots[C_UDP_CSUM] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_RID));
+    slots[C_UDP_LEN] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_DEQ_DEPTH));
+    slots[C_IPV4_CSUM] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_ENQ_DEPTH));
+    slots[C_IPV4_ID] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_IN_PORT));
+    slots[C_IPV4_LEN] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_PKT_LEN));
+    slots[C_VLAN0_TCI] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_EGRESS_PORT));
+    slots[C_ETH_DST_LO] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_ENQ_TS_HI));
+    slots[C_ETH_SRC_LO] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_ARRIVAL_HI));
+    slots[C_IPV4_TOS] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_COPY));
+    slots[C_IPV4_TTL] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_QUEUE));
+    slots[C_IPV4_PROTO] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_IN_PARSE_ERR));
+    slots[C_FLAGS] = vliw_slot(VOP_SHR, BSRC_IMM, 0, 16'h1, group_index(C_IPV4_TTL));
+    slots[W_BASE+48] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_ENQ_TS_LO));
+    slots[W_BASE+49] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_ARRIVAL_LO));
+    slots[W_BASE+50] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_TS_LO));
+    slots[W_BASE+51] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_MTIME_LO));
+    slots[W_BASE+52] = vliw_slot(VOP_ADD, BSRC_IMM, 0, 16'h1, 48);
+    slots[W_BASE+53] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, 50);
+    miss_stage_prog(prog, slots, '0);
+  endfunction
+
+  // the TM's groups and sessions; session 1 sends to the port that its originals mostly use
+  localparam int unsigned SamePortSession = 1;
+  localparam int unsigned SamePort = 3;
+  localparam int unsigned SessionPorts[4] = '{0, SamePort, 6, 7};
+
+  function automatic tm_target_t target(int unsigned port, int unsigned queue, int unsigned rid);
+    tm_target_t t;
+    t.port = PORT_W'(port);
+    t.queue = QUEUE_W'(queue);
+    t.rid = RID_W'(rid);
+    return t;
+  endfunction
+
+  function automatic void tm_tables();
+    tb.u_tm.groups[1] = '{target(1, 0, 16'h0101), target(2, 1, 16'h0102), target(5, 0, 16'h0105)};
+    tb.u_tm.groups[2] = '{target(0, 2, 16'h0200), target(4, 3, 16'h0201)};
+    tb.u_tm.groups[3] = '{target(3, 0, 16'h0300), target(3, 0, 16'h0301), target(7, 1, 16'hFFFF)};
+    tb.u_tm.sessions[SamePortSession] = target(SessionPorts[1], 0, 0);
+    tb.u_tm.sessions[2] = target(SessionPorts[2], 1, 0);
+    tb.u_tm.sessions[3] = target(SessionPorts[3], 3, 0);
+  endfunction
+
+  // packets: untagged IPv4 and UDP, with the TM's decisions in header fields
+
+  function automatic int unsigned draw_length();
+    int unsigned pick;
+    pick = $urandom_range(99, 0);
+    if (pick < 55) return $urandom_range(300, 64);
+    if (pick < 80) return $urandom_range(2000, 301);
+    if (pick < 92) return $urandom_range(16369, 2001);
+    return $urandom_range(MAX_QUEUED_LEN, 16370);
+  endfunction
+
+  task automatic send_packet();
+    byte unsigned bytes[$];
+    hdr_in_t      h;
+    int unsigned  length;
+    int unsigned  session;
+    int unsigned  port;
+    int unsigned  group;
+    bit [7:0]     ttl;
+    bit [7:0]     tos;
+    length = draw_length();
+    session = ($urandom_range(99, 0) < 30) ? $urandom_range(3, 1) : 0;
+    group = ($urandom_range(99, 0) < 20) ? $urandom_range(3, 1) : 0;
+    port = $urandom_range(TM_PORTS - 1, 0);
+    if (session == SamePortSession && group == 0 && $urandom_range(99, 0) < 80) port = SamePort;
+    ttl = 8'($urandom_range(255, 16)) & 8'hFC;
+    if ($urandom_range(99, 0) < 5) ttl[0] = 1'b1;
+    if ($urandom_range(99, 0) < 6) ttl[1] = 1'b1;
+    tos = 8'($urandom);
+    if (!ttl[0] && length + 4 > MAX_QUEUED_LEN) planned_oversize++;
+    if (!ttl[0] && length + 4 <= MAX_QUEUED_LEN && session != 0 && group == 0 &&
+        port == SessionPorts[session])
+      planned_same_port_mirror++;
+
+    // ethernet, ipv4 and udp headers, then the payload
+    repeat (6) bytes.push_back(8'($urandom));
+    repeat (6) bytes.push_back(8'($urandom));
+    bytes.push_back(8'h08);
+    bytes.push_back(8'h00);
+    bytes.push_back(8'h45);
+    bytes.push_back(tos);
+    bytes.push_back(8'((length - 14) >> 8));
+    bytes.push_back(8'(length - 14));
+    bytes.push_back(8'($urandom));
+    bytes.push_back(8'({$urandom_range(63, 0), 2'(session)}));
+    bytes.push_back(8'h40);
+    bytes.push_back(8'h00);
+    bytes.push_back(ttl);
+    bytes.push_back(8'd17);
+    repeat (10) bytes.push_back(8'($urandom));
+    bytes.push_back(8'($urandom));
+    bytes.push_back(8'({$urandom_range(31, 0), 3'(port)}));
+    bytes.push_back(8'($urandom));
+    bytes.push_back(8'({$urandom_range(63, 0), 2'(group)}));
+    bytes.push_back(8'((length - 34) >> 8));
+    bytes.push_back(8'(length - 34));
+    repeat (2) bytes.push_back(8'($urandom));
+    while (bytes.size() < length) bytes.push_back(8'($urandom));
+
+    h = '{default: '0};
+    for (int i = 0; i < HDR_BYTES && i < length; i++) h.data[8*i+:8] = bytes[i];
+    h.byte_count = HDR_LEN_W'((length > HDR_BYTES) ? HDR_BYTES : length);
+    h.pkt_len = PKT_LEN_W'(length);
+    h.port = PORT_W'($urandom_range(63, 0));
+    // the MAC's stamp, now and then a little behind the last one
+    h.timestamp = tb.u_tm.now(tb.cycle) - TS_W'($urandom_range(3, 0));
+
+    while (tb.u_src.send_q.size() >= 4) @(posedge tb.clk);
+    tb.u_tm.orig_q.push_back(bytes);
+    tb.u_src.push(h);
+    sent++;
+  endtask
+
+  // every register cell of both blocks against the models
+
+`ifdef VERILATOR
+  import "DPI-C" function int pzl_peek_row(
+    input  int              stage,
+    input  int              unit,
+    input  int              row,
+    output bit [COPY_W-1:0] value
+  );
+
+  // the peek keeps the egress block's copies from stage 16 on
+  localparam int unsigned PeekEgressStage = 16;
+
+  function automatic logic [COPY_W-1:0] copied_row(int unsigned block, int unsigned stage,
+                                                   int unsigned t, int unsigned row);
+    bit [COPY_W-1:0] value;
+    if (pzl_peek_row(stage + block * PeekEgressStage, t, row, value) == 0) begin
+      tb_error($sformatf("%s: stage %0d table %0d row %0d has no copy", BlockNames[block], stage,
+                         StateTables[t], row));
+      return 'x;
+    end
+    return value;
+  endfunction
+`endif
+
+  function automatic void compare_row(int unsigned block, int unsigned stage, int unsigned t,
+                                      int unsigned row, logic [COPY_W-1:0] seen,
+                                      bit [COPY_W-1:0] expected);
+    rows_compared++;
+    if (expected != '0) rows_nonzero++;
+    if (seen !== expected) begin
+      rows_bad++;
+      if (rows_bad <= 20)
+        tb_error($sformatf("%s: stage %0d table %0d row %0d holds %0h, model %0h",
+                           BlockNames[block], stage, StateTables[t], row, seen, expected));
+    end
+  endfunction
+
+  function automatic bit [COPY_W-1:0] model_row(int unsigned block, int unsigned stage,
+                                                int unsigned t, int unsigned row);
+    case (t)
+      0: return COPY_W'(block_model(block).salu_row(stage, 0, row));
+      1: return COPY_W'(block_model(block).salu_row(stage, 1, row));
+      2: return COPY_W'(block_model(block).counter_row(stage, row));
+      default: return COPY_W'(block_model(block).meter_row(stage, row));
+    endcase
+  endfunction
+
+`ifdef VERILATOR
+  task automatic compare_arrays();
+    /*verilator no_inline_task*/
+    // a copy trails the write of its row by one clock
+    repeat (2) @(posedge tb.clk);
+    for (int b = 0; b < 2; b++) begin
+      for (int k = 0; k < NUM_STAGES; k++) begin
+        for (int r = 0; r < SALU_ROWS; r++) begin
+          compare_row(b, k, 0, r, copied_row(b, k, 0, r), model_row(b, k, 0, r));
+          compare_row(b, k, 1, r, copied_row(b, k, 1, r), model_row(b, k, 1, r));
+        end
+        for (int r = 0; r < COUNTER_ROWS; r++)
+        compare_row(b, k, 2, r, copied_row(b, k, 2, r), model_row(b, k, 2, r));
+        for (int r = 0; r < METER_ROWS; r++)
+        compare_row(b, k, 3, r, copied_row(b, k, 3, r), model_row(b, k, 3, r));
+      end
+    end
+  endtask
+`else
+  event compare_start;
+  int   compare_done = 0;
+
+  for (genvar k = 0; k < NUM_STAGES; k++) begin : g_arrays
+    always @(compare_start) begin
+      for (int r = 0; r < SALU_ROWS; r++) begin
+        compare_row(Ingress, k, 0, r,
+                    COPY_W'(tb.u_ingress_block.u_core.g_stage[k].u_stage.u_state.u_salu0.u_ram.g_flop.mem_r[r]),
+                    model_row(Ingress, k, 0, r));
+        compare_row(Ingress, k, 1, r,
+                    COPY_W'(tb.u_ingress_block.u_core.g_stage[k].u_stage.u_state.u_salu1.u_ram.g_flop.mem_r[r]),
+                    model_row(Ingress, k, 1, r));
+        compare_row(Egress, k, 0, r,
+                    COPY_W'(tb.u_egress_block.u_core.g_stage[k].u_stage.u_state.u_salu0.u_ram.g_flop.mem_r[r]),
+                    model_row(Egress, k, 0, r));
+        compare_row(Egress, k, 1, r,
+                    COPY_W'(tb.u_egress_block.u_core.g_stage[k].u_stage.u_state.u_salu1.u_ram.g_flop.mem_r[r]),
+                    model_row(Egress, k, 1, r));
+      end
+      for (int r = 0; r < COUNTER_ROWS; r++) begin
+        compare_row(Ingress, k, 2, r,
+                    COPY_W'(tb.u_ingress_block.u_core.g_stage[k].u_stage.u_state.u_counter.u_ram.g_flop.mem_r[r]),
+                    model_row(Ingress, k, 2, r));
+        compare_row(Egress, k, 2, r,
+                    COPY_W'(tb.u_egress_block.u_core.g_stage[k].u_stage.u_state.u_counter.u_ram.g_flop.mem_r[r]),
+                    model_row(Egress, k, 2, r));
+      end
+      for (int r = 0; r < METER_ROWS; r++) begin
+        compare_row(Ingress, k, 3, r,
+                    COPY_W'(tb.u_ingress_block.u_core.g_stage[k].u_stage.u_state.u_meter.u_ram.g_flop.mem_r[r]),
+                    model_row(Ingress, k, 3, r));
+        compare_row(Egress, k, 3, r,
+                    COPY_W'(tb.u_egress_block.u_core.g_stage[k].u_stage.u_state.u_meter.u_ram.g_flop.mem_r[r]),
+                    model_row(Egress, k, 3, r));
+      end
+      compare_done++;
+    end
+  end
+
+  task automatic compare_arrays();
+    compare_done = 0;
+    ->compare_start;
+    wait (compare_done == NUM_STAGES);
+  endtask
+`endif
+
+  function automatic int unsigned table_words(table_e tbl);
+    case (tbl)
+      TBL_SALU0, TBL_SALU1: return SALU_ROW_W / 32;
+      TBL_COUNTER: return COUNTER_ROW_W / 32;
+      default: return METER_ROW_W / 32;
+    endcase
+  endfunction
+
+  // rows that packets changed, also read through the control port
+  task automatic read_touched(input int unsigned block);
+    /*verilator no_inline_task*/
+    int unsigned rows[$];
+    for (int k = 0; k < NUM_STAGES; k++) begin
+      foreach (StateTables[t]) begin
+        block_model(block).touched_rows(k, StateTables[t], rows);
+        foreach (rows[i]) table_read(block, k, StateTables[t], rows[i], table_words(StateTables[t]));
+      end
+    end
+  endtask
+
+  // run
+
+  task automatic start_blocks();
+    /*verilator no_inline_task*/
+    prog_t prog_ingress;
+    prog_t prog_egress;
+    tb.block_reset(8);
+    fork
+      rd_expect(Ingress, GLOBAL_BASE + 20'(REG_ID), ID_VALUE, "ID");
+      rd_expect(Egress, GLOBAL_BASE + 20'(REG_ID), ID_EGRESS_VALUE, "ID");
+    join
+    ingress_prog(prog_ingress);
+    egress_prog(prog_egress);
+    fork
+      begin
+        run_program(Ingress, prog_ingress);
+        wait_status(Ingress, STATUS_INIT_DONE_BIT, "init_done");
+        wait_cmd_idle(Ingress);
+        wait_status(Ingress, STATUS_IDLE_BIT, "idle");
+        wr(Ingress, GLOBAL_BASE + 20'(REG_CTRL), 32'(1) << CTRL_ENABLE_BIT);
+      end
+      begin
+        run_program(Egress, prog_egress);
+        wait_status(Egress, STATUS_INIT_DONE_BIT, "init_done");
+        wait_cmd_idle(Egress);
+        wait_status(Egress, STATUS_IDLE_BIT, "idle");
+        wr(Egress, GLOBAL_BASE + 20'(REG_CTRL), 32'(1) << CTRL_ENABLE_BIT);
+      end
+    join
+    $display("test: both blocks programmed and enabled at clock %0d", tb.cycle);
+  endtask
+
+  function automatic bit all_done();
+    return tb.u_src.send_q.size() == 0 && tb.u_sb_ingress.accepted_q.size() == 0 &&
+        tb.u_sb_ingress.exp_q.size() == 0 && tb.u_sb_ingress.out_q.size() == 0 &&
+        tb.u_tm.orig_q.size() == 0 && tb.u_tm.held_packets() == 0 &&
+        tb.u_sb_egress.accepted_q.size() == 0 && tb.u_sb_egress.exp_q.size() == 0 &&
+        tb.u_sb_egress.out_q.size() == 0;
+  endfunction
+
+  task automatic drain(input longint limit);
+    /*verilator no_inline_task*/
+    longint start_cycle = tb.cycle;
+    while (!all_done() && tb.cycle - start_cycle < limit) @(posedge tb.clk);
+    expect_that(all_done(), $sformatf(
+                "not drained: %0d to send, %0d held by the TM, %0d queued, %0d in the egress",
+                tb.u_src.send_q.size(), tb.u_tm.held_packets(), tb.u_tm.queued_copies(),
+                tb.u_sb_egress.exp_q.size()));
+    repeat (20) @(posedge tb.clk);
+  endtask
+
+  task automatic check_block_registers(input int unsigned block);
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    longint      ins;
+    longint      outs;
+    longint      outstanding;
+    ins = (block == Ingress) ? tb.u_sb_ingress.pkts_in : tb.u_sb_egress.pkts_in;
+    outs = (block == Ingress) ? tb.u_sb_ingress.pkts_out : tb.u_sb_egress.pkts_out;
+    outstanding = (block == Ingress) ? tb.u_tm.granted - tb.u_tm.received :
+        tb.u_tm.tx_granted - tb.u_tm.tx_received;
+    rd_expect(block, GLOBAL_BASE + 20'(REG_PKT_IN), 32'(ins), "PKT_IN");
+    rd_expect(block, GLOBAL_BASE + 20'(REG_PKT_OUT), 32'(outs), "PKT_OUT");
+    rd(block, GLOBAL_BASE + 20'(REG_CREDITS), value);
+    expect_that(longint'(value) == outstanding, $sformatf("%s: CREDITS %0d, %0d outstanding",
+                                                          BlockNames[block], value, outstanding));
+    rd_expect(block, GLOBAL_BASE + 20'(REG_ERR_STATUS), 32'h0, "ERR_STATUS");
+    rd_expect(block, GLOBAL_BASE + 20'(REG_ID),
+              (block == Ingress) ? ID_VALUE : ID_EGRESS_VALUE, "ID");
+  endtask
+
+  task automatic test_system();
+    /*verilator no_inline_task*/
+    int unsigned packets;
+    longint      errors;
+    longint      traffic_start;
+    packets = 300;
+    void'($value$plusargs("packets=%d", packets));
+    if ($test$plusargs("time_wrap")) tb.u_tm.time_base = 48'hFFFF_FFFF_0000;
+    else tb.u_tm.time_base = 48'h0012_3456_0000;
+    tb.u_tm.places = 256;
+    tb.u_tm.credit_pct = 90;
+    tb.u_tm.tx_places = 48;
+    tb.u_tm.tx_credit_pct = 85;
+    tb.u_tm.tx_hold_max = 30;
+    tb.u_tm.deq_gap_pct = 20;
+    tb.u_src.gap_pct = 10;
+    tm_tables();
+
+    start_blocks();
+    traffic_start = tb.cycle;
+    for (int unsigned i = 0; i < packets; i++) begin
+      send_packet();
+      // the dequeue side slows for a while, so that queues fill
+      if (i == packets / 3) tb.u_tm.deq_gap_pct = 85;
+      if (i == packets / 2) tb.u_tm.deq_gap_pct = 5;
+    end
+    drain(200000 + 200 * longint'(packets));
+    $display("test: traffic took %0d clocks", tb.cycle - traffic_start);
+
+    check_block_registers(Ingress);
+    check_block_registers(Egress);
+    compare_arrays();
+    read_touched(Ingress);
+    read_touched(Egress);
+
+    // what the run covered
+    expect_that(tb.u_sb_ingress.compared == longint'(packets), $sformatf(
+                "ingress compared %0d of %0d", tb.u_sb_ingress.compared, packets));
+    expect_that(tb.u_sb_egress.compared == tb.u_tm.dequeued, $sformatf(
+                "egress compared %0d, TM dequeued %0d", tb.u_sb_egress.compared,
+                tb.u_tm.dequeued));
+    expect_that(tb.u_tm.transmitted + tb.u_tm.egress_drops == tb.u_tm.dequeued,
+                "every dequeued copy sent or dropped");
+    expect_that(tb.u_tm.copies[COPY_ORIGINAL] + tb.u_tm.copies[COPY_MCAST] +
+                tb.u_tm.copies[COPY_MIRROR] == tb.u_tm.dequeued, "every queued copy dequeued");
+    expect_that(tb.u_tm.oversize_drops == planned_oversize, $sformatf(
+                "%0d packets dropped past %0d bytes, %0d planned", tb.u_tm.oversize_drops,
+                MAX_QUEUED_LEN, planned_oversize));
+    expect_that(tb.u_tm.same_port_mirrors == planned_same_port_mirror, $sformatf(
+                "%0d mirror copies on the original's port, %0d planned",
+                tb.u_tm.same_port_mirrors, planned_same_port_mirror));
+    if (packets >= 200) begin
+      expect_that(tb.u_tm.oversize_drops > 0 && tb.u_tm.ingress_drops > 0 &&
+                  tb.u_tm.egress_drops > 0, "drops of every kind");
+      expect_that(tb.u_tm.copies[COPY_MCAST] > 0 && tb.u_tm.copies[COPY_MIRROR] > 0 &&
+                  tb.u_tm.same_port_mirrors > 0, "multicast and mirror copies");
+    end
+    expect_that(rows_nonzero >= 4, $sformatf("%0d register rows hold state", rows_nonzero));
+    expect_that(tb.u_sink_ingress.records == 0 && tb.u_sink_egress.records == 0 &&
+                tb.u_sb_ingress.dig_expected == 0 && tb.u_sb_egress.dig_expected == 0,
+                "no digest record from either program");
+
+    $display("test: packets sent %0d, ingress compared %0d, latency %0d..%0d", sent,
+             tb.u_sb_ingress.compared, tb.u_sb_ingress.lat_min, tb.u_sb_ingress.lat_max);
+    $display("test: TM enqueued %0d, ingress drops %0d, oversize drops %0d, copies %0d original %0d multicast %0d mirror (%0d on the original's port), deepest queue %0d cells, longest packet %0d bytes",
+             tb.u_tm.enqueued, tb.u_tm.ingress_drops, tb.u_tm.oversize_drops,
+             tb.u_tm.copies[COPY_ORIGINAL], tb.u_tm.copies[COPY_MCAST],
+             tb.u_tm.copies[COPY_MIRROR], tb.u_tm.same_port_mirrors, tb.u_tm.max_cells,
+             tb.u_tm.longest_queued);
+    $display("test: egress compared %0d, latency %0d..%0d, transmitted %0d (%0d bytes), egress drops %0d",
+             tb.u_sb_egress.compared, tb.u_sb_egress.lat_min, tb.u_sb_egress.lat_max,
+             tb.u_tm.transmitted, tb.u_tm.wire_bytes, tb.u_tm.egress_drops);
+    $display("test: %0d register rows compared, %0d hold state, %0d differ, %0d rows read back",
+             rows_compared, rows_nonzero, rows_bad, touched_reads);
+
+    errors = test_errors + tb.u_sb_ingress.errors() + tb.u_sb_egress.errors() +
+        tb.u_tm.tm_errors + tb.u_tm.wire_mismatches + tb.u_sink_ingress.rule_errors +
+        tb.u_sink_egress.rule_errors + tb_error_count;
+    if (errors == 0 && test_checks > 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("test: %s seed %0d", test_name, seed);
+    test_system();
+  end
+
+endmodule
