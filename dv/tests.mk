@@ -97,6 +97,11 @@ TOP_SVA_FILES := dv/tb/top_sva_tb.f
 TOP_FULL_TESTS := $(patsubst TEST.%,%,$(filter TEST.top_%,$(.VARIABLES)))
 $(foreach t,$(TOP_FULL_TESTS),$(eval TEST.$(t)_sva := $(TOP_SVA_FILES) $(wordlist 2,$(words $(TEST.$(t))),$(TEST.$(t)))))
 
+# egress top-level tests, on the egress bench, defined after the list above so that
+# they get no copy with the ingress checkers bound
+EGRESS_FILES := dv/tb/egress_tb.f
+TEST.top_egress_reset := $(EGRESS_FILES) tb 81 -initreg random:81 +TEST=egress_reset +seed=81
+
 # Top-level tests at a CI length: the same test and seed with less traffic or fewer
 # repetitions of a check, every kind of check of the full test, and a watchdog near
 # twice the length
@@ -119,4 +124,4 @@ CI_TESTS := $(UNIT_TESTS) \
   top_ternary top_gateway top_dep_refused top_salu_distances top_salu_ctrl_race \
   top_counters_meters top_stateful_idle top_random_program_ci_s3 top_reset_traffic_ci \
   top_errors_ci top_parser_rewrite_ci top_err_clear_race top_setting_change top_table_bounds \
-  top_table_meet top_ternary_flip top_l2l3_ci_sva
+  top_table_meet top_ternary_flip top_l2l3_ci_sva top_egress_reset
