@@ -75,8 +75,8 @@ endfunction
 task automatic test_egress_reset();
   /*verilator no_inline_task*/
   logic [31:0] data;
-  logic [ 1:0] wresp;
-  logic [ 1:0] rresp;
+  logic [1:0] wresp;
+  logic [1:0] rresp;
   int unsigned headers_before = length_arg("er_before", 1200);
   int unsigned headers_after = length_arg("er_after", 400);
   start(256, 80, 30, 0, 70);
@@ -132,11 +132,9 @@ task automatic test_egress_reset();
               "%0d reset clocks watched", er_reset_clocks));
 
   u_sprog.compare_arrays();
-  expect_that(u_sprog.compare_rows == u_sprog.all_rows() && u_sprog.compare_bad == 0, $sformatf(
-              "%0d of %0d stateful rows differ from the model",
-              u_sprog.compare_bad,
-              u_sprog.compare_rows
-              ));
+  expect_that(
+      u_sprog.compare_rows == u_sprog.all_rows() && u_sprog.compare_bad == 0, $sformatf(
+      "%0d of %0d stateful rows differ from the model", u_sprog.compare_bad, u_sprog.compare_rows));
   $display("test: %0d reset clocks, %0d output checks, %0d bad headers after reset",
            er_reset_clocks, er_low_checks, er_bad_sent);
   finish(headers_after);
