@@ -74,7 +74,13 @@ module pzl_sys_sb
   int unsigned   report_limit = 20;
   bit            in_reset = 1'b0;
 
-  initial model = new(DIRECTION);
+  // a corrupted expectation, to show that a mismatch fails the test
+  bit            selftest = 1'b0;
+
+  initial begin
+    model = new(DIRECTION);
+    selftest = $test$plusargs("sys_selftest");
+  end
 
   function automatic longint errors();
     return mismatches + unexpected + lat_bad;
@@ -193,6 +199,7 @@ module pzl_sys_sb
           o.expected = e.exp;
           o.hdr = e.hdr;
           o.seq = e.seq;
+          if (selftest && compared == 10) e.exp.meta[0] = !e.exp.meta[0];
           compared++;
           msg = out_diff(o.seen, e.exp);
           if (msg != "") begin

@@ -279,9 +279,15 @@ module pzl_sys_tm
         exp_wire.push_back(store[c.packet].bytes[i]);
       if (selftest && transmitted == 5) exp_wire[exp_wire.size()-1] ^= 8'h01;
       if (seen_wire != exp_wire) begin
+        int unsigned first;
+        first = 0;
+        while (first < seen_wire.size() && first < exp_wire.size() &&
+               seen_wire[first] == exp_wire[first])
+          first++;
         wire_mismatches++;
-        fail($sformatf("egress packet %0d (copy %0d of packet %0d): %0d bytes on the wire, %0d expected",
-                       o.seq, c.copy, c.packet, seen_wire.size(), exp_wire.size()));
+        fail($sformatf(
+             "egress packet %0d (copy %0d of packet %0d): %0d bytes on the wire, %0d expected, first difference at byte %0d",
+             o.seq, c.copy, c.packet, seen_wire.size(), exp_wire.size(), first));
       end
       transmitted++;
       wire_bytes += seen_wire.size();
