@@ -454,6 +454,41 @@ changed PHV value can take a flow off its planned path, so the planner makes
 each goal likely within the CI length rather than certain. The check at the end
 is unchanged, and a run that misses a goal fails.
 
+Egress tests
+============
+
+The egress tests run ``pzl_egress_top`` in a bench of its own with the same
+bus models, scoreboard and test module as the ingress bench. The header source
+also drives the TM's fields, and the model runs its egress admission.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``top_egress``
+     - one program over all 12 stages in deep mode, every stage
+       match-dependent. Every egress intrinsic container and both parser
+       containers are emitted behind each header. Gateway ``VALID``
+       comparisons over all of them let each stage run only when its four
+       containers are valid, and each stage that runs writes a flag into the
+       header (stage 10 runs only when B60, made invalid by stage 9, reads not
+       valid). Stage 1 matches the kind of copy: a mirror copy gets a 12-byte
+       encapsulation holding its session, a multicast copy its replication id,
+       and kind 3 takes the miss action. A gateway on the dequeue depth sets
+       ``drop``. Meters in stage 2 (color-blind) and stage 6 (color-aware)
+       run on the meter time, and one dequeue time in ten steps back. First
+       800 headers with source gaps, of which 5 % are bad headers and 10 % carry
+       1 to 10 VLAN tags, then 20,000 back-to-back headers with both SALUs of
+       every stage on one index. Besides the model, every transmitted packet
+       is checked against its own stimulus: each intrinsic byte, the meter
+       time as the running maximum, ``drop``, the copy's treatment and the
+       metadata fields. Zero stalls and bubbles, a latency of 156 clocks on
+       every packet (the formula for this program, limit 160), ``ID`` and the
+       stateful rows against the model at the end. ``+egr_selftest`` corrupts
+       one expectation, and the run must then fail
+
 Test lists
 ==========
 

@@ -106,6 +106,7 @@ TEST.top_egress_reset := $(EGRESS_FILES) tb 81 -initreg random:81 +TEST=egress_r
 SYSTEM_FILES := dv/tb/system/system_tb.f
 TEST.top_system := $(SYSTEM_FILES) tb 85 -initreg random:85 +seed=85 +packets=300 +max_cycles=120000
 TEST.top_system_long := $(SYSTEM_FILES) tb 86 -initreg random:86 +seed=86 +packets=4000 +time_wrap +max_cycles=1500000
+TEST.top_egress := $(EGRESS_FILES) tb 82 -initreg random:82 +TEST=egress +seed=82
 
 # Top-level tests at a CI length: the same test and seed with less traffic or fewer
 # repetitions of a check, every kind of check of the full test, and a watchdog near
@@ -129,4 +130,4 @@ CI_TESTS := $(UNIT_TESTS) \
   top_ternary top_gateway top_dep_refused top_salu_distances top_salu_ctrl_race \
   top_counters_meters top_stateful_idle top_random_program_ci_s3 top_reset_traffic_ci \
   top_errors_ci top_parser_rewrite_ci top_err_clear_race top_setting_change top_table_bounds \
-  top_table_meet top_ternary_flip top_l2l3_ci_sva top_egress_reset top_system
+  top_table_meet top_ternary_flip top_l2l3_ci_sva top_egress_reset top_egress top_system
