@@ -56,7 +56,9 @@ VL_HIER_FLAGS = --hierarchical $(BUILD)/vl_hier.vlt --hierarchical-params-file $
 # keep the default. The top level has its own main, which writes the coverage before the final
 # blocks run, because the final block of each hierarchical block deletes that block's model and
 # its counters with it.
-VL_TOP_FLAGS = -fno-inline-funcs -f dv/tb/verilator.f dv/tb/verilator_main.cpp
+# The egress bench has its own list of the files that only Verilator compiles.
+vl_top_flags = -fno-inline-funcs -f $(if $(filter dv.tb.egress_tb-%,$(1)),dv/tb/egress_verilator.f,dv/tb/verilator.f) \
+  dv/tb/verilator_main.cpp
 VL_UNIT_FLAGS = --main
 
 # simulator arguments: -G and +define go to the build, a random start state
@@ -83,7 +85,7 @@ $(foreach d,$(VL_DIR) $(COV_DIR),$(foreach t,$(TESTS),$(eval \
 VL_BUILDS := $(sort $(foreach t,$(TESTS),$(call vl_build,$(t))))
 VL_TOP_BUILDS := $(sort $(foreach t,$(filter top_%,$(TESTS)),$(call vl_build,$(t))))
 $(foreach b,$(VL_BUILDS),$(eval VL_ARGS.$(b) += $$(if $$(filter $(b),$$(VL_TOP_BUILDS)),$$(VL_HIER_FLAGS) \
-  $$(VL_TOP_FLAGS),$$(VL_UNIT_FLAGS))))
+  $$(call vl_top_flags,$(b)),$$(VL_UNIT_FLAGS))))
 
 $(COV_DIR)/%: VL_FLOW_FLAGS = $(VL_COV_FLAGS)
 $(COV_DIR)/%: VL_COV_RUN = +verilator+coverage+file+$(@:.rc=.dat)
