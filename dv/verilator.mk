@@ -56,9 +56,10 @@ VL_HIER_FLAGS = --hierarchical $(BUILD)/vl_hier.vlt --hierarchical-params-file $
 # keep the default. The top level has its own main, which writes the coverage before the final
 # blocks run, because the final block of each hierarchical block deletes that block's model and
 # its counters with it.
-# The egress bench has its own list of the files that only Verilator compiles.
-vl_top_flags = -fno-inline-funcs -f $(if $(filter dv.tb.egress_tb-%,$(1)),dv/tb/egress_verilator.f,dv/tb/verilator.f) \
-  dv/tb/verilator_main.cpp
+# The benches other than the ingress bench take only the files that Verilator alone compiles,
+# without a bench.
+vl_top_flags = -fno-inline-funcs -f $(if $(filter dv.tb.top_tb-% dv.tb.top_sva_tb-%,$(1)),dv/tb/verilator.f,$(strip \
+  dv/tb/verilator_peek.f)) dv/tb/verilator_main.cpp
 VL_UNIT_FLAGS = --main
 
 # simulator arguments: -G and +define go to the build, a random start state
