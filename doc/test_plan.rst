@@ -488,6 +488,15 @@ also drives the TM's fields, and the model runs its egress admission.
        every packet (the formula for this program, limit 160), ``ID`` and the
        stateful rows against the model at the end. ``+egr_selftest`` corrupts
        one expectation, and the run must then fail
+   * - ``top_egress_reset``
+     - the egress block reset in mid-traffic with the L2/L3 program and random
+       TM fields on every header (ingress word, queue, kind of copy,
+       replication id, depths, enqueue time); outputs low in every clock of
+       the reset, a header, a credit, a write and an ``ID`` read presented in
+       clock *R* with the ready signals high and the other outputs low in it,
+       ``ID`` reading ``0x505A4C02``, ``CREDITS`` after initialization, then
+       the program again with bad headers among the packets, ``bad_hdr`` and
+       ``o_irq``, and all stateful rows against the model
 
 Test lists
 ==========
