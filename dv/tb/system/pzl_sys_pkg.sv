@@ -14,22 +14,22 @@ package pzl_sys_pkg;
 
   // one copy in a queue of the TM
   typedef struct {
-    int unsigned     packet;
-    bit [PORT_W-1:0] port;
-    bit [QUEUE_W-1:0] queue;
-    bit [1:0]        copy;
-    bit [RID_W-1:0]  rid;
+    int unsigned       packet;
+    bit [PORT_W-1:0]   port;
+    bit [QUEUE_W-1:0]  queue;
+    bit [1:0]          copy;
+    bit [RID_W-1:0]    rid;
     bit [QDEPTH_W-1:0] enq_depth;
-    bit [TS_W-1:0]   enq_timestamp;
-    int unsigned     cells;
+    bit [TS_W-1:0]     enq_timestamp;
+    int unsigned       cells;
   } tm_copy_t;
 
   // a packet held by the TM until its last copy is sent or dropped
   typedef struct {
-    byte unsigned        bytes[$];
-    bit [META_BITS-1:0]  meta;
-    int unsigned         seq;
-    int unsigned         copies_left;
+    byte unsigned       bytes[$];
+    bit [META_BITS-1:0] meta;
+    int unsigned        seq;
+    int unsigned        copies_left;
   } tm_packet_t;
 
   // a multicast group member or a mirror session

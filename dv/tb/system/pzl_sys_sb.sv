@@ -52,10 +52,10 @@ module pzl_sys_sb
 
   pzl_model      model;
 
-  sys_accepted_t accepted_q [$];
-  sys_expected_t exp_q      [$];
-  read_ret_t     read_q     [$];
-  block_out_t    out_q      [$];
+  sys_accepted_t accepted_q        [$];
+  sys_expected_t exp_q             [$];
+  read_ret_t     read_q            [$];
+  block_out_t    out_q             [$];
 
   // counts since the last reset
   longint        accepted = 0;
@@ -177,7 +177,7 @@ module pzl_sys_sb
           end
         end
         SLOT_FLIP: model.flip(i_parser_in.slot.ctrl.flip_mask);
-        default: ;
+        default:   ;
       endcase
 
       // packet out, compared with the model and handed on
@@ -212,8 +212,8 @@ module pzl_sys_sb
           if (latency > lat_max) lat_max = latency;
           if (latency != int'(model.program_latency()) || latency > LatencyLimit) begin
             lat_bad++;
-            report($sformatf("packet %0d latency %0d, program %0d", e.seq, latency,
-                             model.program_latency()));
+            report($sformatf(
+                   "packet %0d latency %0d, program %0d", e.seq, latency, model.program_latency()));
           end
           out_q.push_back(o);
         end

@@ -60,24 +60,24 @@ module pzl_sys_test
   task automatic wr(input int unsigned block, input logic [19:0] addr, input logic [31:0] data);
     logic [1:0] resp;
     write_resp(block, addr, data, resp);
-    expect_that(resp == RespOkay, $sformatf("%s: write %05h answered %0d", BlockNames[block], addr,
-                                            resp));
+    expect_that(resp == RespOkay, $sformatf(
+                "%s: write %05h answered %0d", BlockNames[block], addr, resp));
   endtask
 
   task automatic rd(input int unsigned block, input logic [19:0] addr, output logic [31:0] data);
     logic [1:0] resp;
     if (block == Ingress) tb.u_axil_ingress.read(addr, data, resp);
     else tb.u_axil_egress.read(addr, data, resp);
-    expect_that(resp == RespOkay, $sformatf("%s: read %05h answered %0d", BlockNames[block], addr,
-                                            resp));
+    expect_that(resp == RespOkay, $sformatf(
+                "%s: read %05h answered %0d", BlockNames[block], addr, resp));
   endtask
 
   task automatic rd_expect(input int unsigned block, input logic [19:0] addr,
                            input logic [31:0] expected, input string what);
     logic [31:0] data;
     rd(block, addr, data);
-    expect_that(data == expected, $sformatf("%s: %s read %08h, expected %08h", BlockNames[block],
-                                            what, data, expected));
+    expect_that(data == expected, $sformatf(
+                "%s: %s read %08h, expected %08h", BlockNames[block], what, data, expected));
   endtask
 
   task automatic wait_status(input int unsigned block, input int unsigned bit_index,
@@ -117,8 +117,8 @@ module pzl_sys_test
   endtask
 
   // a table row read through the staging registers, against the model at its slot
-  task automatic table_read(input int unsigned block, input int unsigned stage,
-                            input table_e tbl, input int unsigned row, input int unsigned words);
+  task automatic table_read(input int unsigned block, input int unsigned stage, input table_e tbl,
+                            input int unsigned row, input int unsigned words);
     /*verilator no_inline_task*/
     logic      [31:0] word;
     read_ret_t        expected;
@@ -137,7 +137,14 @@ module pzl_sys_test
       rd(block, GLOBAL_BASE + 20'(REG_STAGING) + 20'(4 * i), word);
       expect_that(word == expected.data[32*i+:32], $sformatf(
                   "%s: stage %0d table %0d row %0d word %0d read %08h, model %08h",
-                  BlockNames[block], stage, tbl, row, i, word, expected.data[32*i+:32]));
+                  BlockNames[block],
+                  stage,
+                  tbl,
+                  row,
+                  i,
+                  word,
+                  expected.data[32*i+:32]
+                  ));
     end
     touched_reads++;
   endtask
@@ -198,8 +205,8 @@ module pzl_sys_test
     slots[C_ETH_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h8100);
     slots[C_VLAN0_TCI] = vliw_slot(VOP_SET, BSRC_IMM, 0, PushedVid);
     slots[C_VLAN0_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h0800);
-    slots[C_EGRESS_PORT] = vliw_slot(VOP_AND, BSRC_IMM, 0, 16'(TM_PORTS - 1),
-                                     group_index(C_UDP_SPORT));
+    slots[C_EGRESS_PORT] =
+        vliw_slot(VOP_AND, BSRC_IMM, 0, 16'(TM_PORTS - 1), group_index(C_UDP_SPORT));
     slots[C_QUEUE] = vliw_slot(VOP_AND, BSRC_IMM, 0, 16'(TM_QUEUES - 1), group_index(C_IPV4_TOS));
     slots[C_MCAST] = vliw_slot(VOP_AND, BSRC_IMM, 0, 16'h3, group_index(C_UDP_DPORT));
     slots[C_MIRROR] = vliw_slot(VOP_AND, BSRC_IMM, 0, 16'h3, group_index(C_IPV4_ID));
@@ -248,9 +255,9 @@ module pzl_sys_test
 
   function automatic tm_target_t target(int unsigned port, int unsigned queue, int unsigned rid);
     tm_target_t t;
-    t.port = PORT_W'(port);
+    t.port  = PORT_W'(port);
     t.queue = QUEUE_W'(queue);
-    t.rid = RID_W'(rid);
+    t.rid   = RID_W'(rid);
     return t;
   endfunction
 
@@ -275,14 +282,14 @@ module pzl_sys_test
   endfunction
 
   task automatic send_packet();
-    byte unsigned bytes[$];
-    hdr_in_t      h;
-    int unsigned  length;
-    int unsigned  session;
-    int unsigned  port;
-    int unsigned  group;
-    bit [7:0]     ttl;
-    bit [7:0]     tos;
+    byte unsigned       bytes   [$];
+    hdr_in_t            h;
+    int unsigned        length;
+    int unsigned        session;
+    int unsigned        port;
+    int unsigned        group;
+    bit           [7:0] ttl;
+    bit           [7:0] tos;
     length = draw_length();
     session = ($urandom_range(99, 0) < 30) ? $urandom_range(3, 1) : 0;
     group = ($urandom_range(99, 0) < 20) ? $urandom_range(3, 1) : 0;
@@ -353,8 +360,13 @@ module pzl_sys_test
                                                    int unsigned t, int unsigned row);
     bit [COPY_W-1:0] value;
     if (pzl_peek_row(stage + block * PeekEgressStage, t, row, value) == 0) begin
-      tb_error($sformatf("%s: stage %0d table %0d row %0d has no copy", BlockNames[block], stage,
-                         StateTables[t], row));
+      tb_error($sformatf(
+               "%s: stage %0d table %0d row %0d has no copy",
+               BlockNames[block],
+               stage,
+               StateTables[t],
+               row
+               ));
       return 'x;
     end
     return value;
@@ -369,8 +381,15 @@ module pzl_sys_test
     if (seen !== expected) begin
       rows_bad++;
       if (rows_bad <= 20)
-        tb_error($sformatf("%s: stage %0d table %0d row %0d holds %0h, model %0h",
-                           BlockNames[block], stage, StateTables[t], row, seen, expected));
+        tb_error($sformatf(
+                 "%s: stage %0d table %0d row %0d holds %0h, model %0h",
+                 BlockNames[block],
+                 stage,
+                 StateTables[t],
+                 row,
+                 seen,
+                 expected
+                 ));
     end
   endfunction
 
@@ -464,7 +483,8 @@ module pzl_sys_test
     for (int k = 0; k < NUM_STAGES; k++) begin
       foreach (StateTables[t]) begin
         block_model(block).touched_rows(k, StateTables[t], rows);
-        foreach (rows[i]) table_read(block, k, StateTables[t], rows[i], table_words(StateTables[t]));
+        foreach (rows[i])
+        table_read(block, k, StateTables[t], rows[i], table_words(StateTables[t]));
       end
     end
   endtask
@@ -515,17 +535,20 @@ module pzl_sys_test
     while (!all_done() && tb.cycle - start_cycle < limit) @(posedge tb.clk);
     expect_that(all_done(), $sformatf(
                 "not drained: %0d to send, %0d held by the TM, %0d queued, %0d in the egress",
-                tb.u_src.send_q.size(), tb.u_tm.held_packets(), tb.u_tm.queued_copies(),
-                tb.u_sb_egress.exp_q.size()));
+                tb.u_src.send_q.size(),
+                tb.u_tm.held_packets(),
+                tb.u_tm.queued_copies(),
+                tb.u_sb_egress.exp_q.size()
+                ));
     repeat (20) @(posedge tb.clk);
   endtask
 
   task automatic check_block_registers(input int unsigned block);
     /*verilator no_inline_task*/
-    logic [31:0] value;
-    longint      ins;
-    longint      outs;
-    longint      outstanding;
+    logic   [31:0] value;
+    longint        ins;
+    longint        outs;
+    longint        outstanding;
     ins = (block == Ingress) ? tb.u_sb_ingress.pkts_in : tb.u_sb_egress.pkts_in;
     outs = (block == Ingress) ? tb.u_sb_ingress.pkts_out : tb.u_sb_egress.pkts_out;
     outstanding = (block == Ingress) ? tb.u_tm.granted - tb.u_tm.received :
@@ -533,11 +556,11 @@ module pzl_sys_test
     rd_expect(block, GLOBAL_BASE + 20'(REG_PKT_IN), 32'(ins), "PKT_IN");
     rd_expect(block, GLOBAL_BASE + 20'(REG_PKT_OUT), 32'(outs), "PKT_OUT");
     rd(block, GLOBAL_BASE + 20'(REG_CREDITS), value);
-    expect_that(longint'(value) == outstanding, $sformatf("%s: CREDITS %0d, %0d outstanding",
-                                                          BlockNames[block], value, outstanding));
+    expect_that(longint'(value) == outstanding, $sformatf(
+                "%s: CREDITS %0d, %0d outstanding", BlockNames[block], value, outstanding));
     rd_expect(block, GLOBAL_BASE + 20'(REG_ERR_STATUS), 32'h0, "ERR_STATUS");
-    rd_expect(block, GLOBAL_BASE + 20'(REG_ID),
-              (block == Ingress) ? ID_VALUE : ID_EGRESS_VALUE, "ID");
+    rd_expect(block, GLOBAL_BASE + 20'(REG_ID), (block == Ingress) ? ID_VALUE : ID_EGRESS_VALUE,
+              "ID");
   endtask
 
   task automatic test_system();
@@ -547,7 +570,7 @@ module pzl_sys_test
     longint      traffic_start;
     packets = 300;
     void'($value$plusargs("packets=%d", packets));
-    if ($test$plusargs("time_wrap")) tb.u_tm.time_base = 48'hFFFF_FFFF_0000;
+    if ($test$plusargs("time_wrap")) tb.u_tm.time_base = 48'hFFFF_FFFF_B1E0;
     else tb.u_tm.time_base = 48'h0012_3456_0000;
     tb.u_tm.places = 256;
     tb.u_tm.credit_pct = 90;
@@ -579,39 +602,52 @@ module pzl_sys_test
     expect_that(tb.u_sb_ingress.compared == longint'(packets), $sformatf(
                 "ingress compared %0d of %0d", tb.u_sb_ingress.compared, packets));
     expect_that(tb.u_sb_egress.compared == tb.u_tm.dequeued, $sformatf(
-                "egress compared %0d, TM dequeued %0d", tb.u_sb_egress.compared,
-                tb.u_tm.dequeued));
+                "egress compared %0d, TM dequeued %0d", tb.u_sb_egress.compared, tb.u_tm.dequeued));
     expect_that(tb.u_tm.transmitted + tb.u_tm.egress_drops == tb.u_tm.dequeued,
                 "every dequeued copy sent or dropped");
-    expect_that(tb.u_tm.copies[COPY_ORIGINAL] + tb.u_tm.copies[COPY_MCAST] +
-                tb.u_tm.copies[COPY_MIRROR] == tb.u_tm.dequeued, "every queued copy dequeued");
+    expect_that(
+        tb.u_tm.copies[COPY_ORIGINAL] + tb.u_tm.copies[COPY_MCAST] +
+                tb.u_tm.copies[COPY_MIRROR] == tb.u_tm.dequeued,
+        "every queued copy dequeued");
     expect_that(tb.u_tm.oversize_drops == planned_oversize, $sformatf(
-                "%0d packets dropped past %0d bytes, %0d planned", tb.u_tm.oversize_drops,
-                MAX_QUEUED_LEN, planned_oversize));
+                "%0d packets dropped past %0d bytes, %0d planned",
+                tb.u_tm.oversize_drops,
+                MAX_QUEUED_LEN,
+                planned_oversize
+                ));
     expect_that(tb.u_tm.same_port_mirrors == planned_same_port_mirror, $sformatf(
                 "%0d mirror copies on the original's port, %0d planned",
-                tb.u_tm.same_port_mirrors, planned_same_port_mirror));
+                tb.u_tm.same_port_mirrors,
+                planned_same_port_mirror
+                ));
     if (packets >= 200) begin
-      expect_that(tb.u_tm.oversize_drops > 0 && tb.u_tm.ingress_drops > 0 &&
-                  tb.u_tm.egress_drops > 0, "drops of every kind");
-      expect_that(tb.u_tm.copies[COPY_MCAST] > 0 && tb.u_tm.copies[COPY_MIRROR] > 0 &&
-                  tb.u_tm.same_port_mirrors > 0, "multicast and mirror copies");
+      expect_that(
+          tb.u_tm.oversize_drops > 0 && tb.u_tm.ingress_drops > 0 && tb.u_tm.egress_drops > 0,
+          "drops of every kind");
+      expect_that(
+          tb.u_tm.copies[COPY_MCAST] > 0 && tb.u_tm.copies[COPY_MIRROR] > 0 &&
+                  tb.u_tm.same_port_mirrors > 0,
+          "multicast and mirror copies");
     end
+    if ($test$plusargs("time_wrap"))
+      expect_that(tb.u_tm.now(tb.cycle) < tb.u_tm.time_base, "time stamps never wrapped");
     expect_that(rows_nonzero >= 4, $sformatf("%0d register rows hold state", rows_nonzero));
-    expect_that(tb.u_sink_ingress.records == 0 && tb.u_sink_egress.records == 0 &&
+    expect_that(
+        tb.u_sink_ingress.records == 0 && tb.u_sink_egress.records == 0 &&
                 tb.u_sb_ingress.dig_expected == 0 && tb.u_sb_egress.dig_expected == 0,
-                "no digest record from either program");
+        "no digest record from either program");
 
     $display("test: packets sent %0d, ingress compared %0d, latency %0d..%0d", sent,
              tb.u_sb_ingress.compared, tb.u_sb_ingress.lat_min, tb.u_sb_ingress.lat_max);
-    $display("test: TM enqueued %0d, ingress drops %0d, oversize drops %0d, copies %0d original %0d multicast %0d mirror (%0d on the original's port), deepest queue %0d cells, longest packet %0d bytes",
-             tb.u_tm.enqueued, tb.u_tm.ingress_drops, tb.u_tm.oversize_drops,
-             tb.u_tm.copies[COPY_ORIGINAL], tb.u_tm.copies[COPY_MCAST],
-             tb.u_tm.copies[COPY_MIRROR], tb.u_tm.same_port_mirrors, tb.u_tm.max_cells,
-             tb.u_tm.longest_queued);
-    $display("test: egress compared %0d, latency %0d..%0d, transmitted %0d (%0d bytes), egress drops %0d",
-             tb.u_sb_egress.compared, tb.u_sb_egress.lat_min, tb.u_sb_egress.lat_max,
-             tb.u_tm.transmitted, tb.u_tm.wire_bytes, tb.u_tm.egress_drops);
+    $display(
+        "test: TM enqueued %0d, ingress drops %0d, oversize drops %0d, copies %0d original %0d multicast %0d mirror (%0d on the original's port), deepest queue %0d cells, longest packet %0d bytes",
+        tb.u_tm.enqueued, tb.u_tm.ingress_drops, tb.u_tm.oversize_drops,
+        tb.u_tm.copies[COPY_ORIGINAL], tb.u_tm.copies[COPY_MCAST], tb.u_tm.copies[COPY_MIRROR],
+        tb.u_tm.same_port_mirrors, tb.u_tm.max_cells, tb.u_tm.longest_queued);
+    $display(
+        "test: egress compared %0d, latency %0d..%0d, transmitted %0d (%0d bytes), egress drops %0d",
+        tb.u_sb_egress.compared, tb.u_sb_egress.lat_min, tb.u_sb_egress.lat_max,
+        tb.u_tm.transmitted, tb.u_tm.wire_bytes, tb.u_tm.egress_drops);
     $display("test: %0d register rows compared, %0d hold state, %0d differ, %0d rows read back",
              rows_compared, rows_nonzero, rows_bad, touched_reads);
 

@@ -4,9 +4,9 @@ module pzl_sys_tm
   import pzl_tb_pkg::*;
   import pzl_sys_pkg::*;
 (
-    input  logic   i_clk,
-    input  logic   i_rst_n,
-    input  longint i_cycle,
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input longint i_cycle,
 
     // ingress side
     output logic o_tm_credit,
@@ -32,63 +32,63 @@ module pzl_sys_tm
 );
 
   // time stamps of the MAC and the TM, in units of one clock from a base
-  bit          [    TS_W-1:0] time_base = '0;
+  bit           [TS_W-1:0] time_base = '0;
 
   // header places, each worth one ingress credit
-  int unsigned                places = 256;
-  int unsigned                free_places = 0;
-  int unsigned                credit_pct = 100;
-  longint                     release_due        [$];
-  longint                     granted = 0;
-  longint                     received = 0;
-  longint                     over_credit = 0;
+  int unsigned             places = 256;
+  int unsigned             free_places = 0;
+  int unsigned             credit_pct = 100;
+  longint                  release_due           [       $];
+  longint                  granted = 0;
+  longint                  received = 0;
+  longint                  over_credit = 0;
 
   // transmit places, each worth one egress credit
-  int unsigned                tx_places = 64;
-  int unsigned                tx_free = 0;
-  int unsigned                tx_credit_pct = 100;
-  int unsigned                tx_hold_max = 20;
-  longint                     tx_release_due     [$];
-  longint                     tx_granted = 0;
-  longint                     tx_received = 0;
-  longint                     tx_over_credit = 0;
+  int unsigned             tx_places = 64;
+  int unsigned             tx_free = 0;
+  int unsigned             tx_credit_pct = 100;
+  int unsigned             tx_hold_max = 20;
+  longint                  tx_release_due        [       $];
+  longint                  tx_granted = 0;
+  longint                  tx_received = 0;
+  longint                  tx_over_credit = 0;
 
   // percentage of clocks in which the dequeue side offers nothing
-  int unsigned                deq_gap_pct = 0;
+  int unsigned             deq_gap_pct = 0;
 
   // original packets from the MAC in arrival order, paired with headers by order
-  byte unsigned               orig_q             [$][$];
+  byte unsigned            orig_q                [       $]                 [        $];
 
   // groups and sessions of the test
-  tm_target_t                 groups             [int unsigned][$];
-  tm_target_t                 sessions           [int unsigned];
+  tm_target_t              groups                [int unsigned]             [        $];
+  tm_target_t              sessions              [int unsigned];
 
-  tm_packet_t                 store              [int unsigned];
-  tm_copy_t                   queues             [TM_PORTS][TM_QUEUES][$];
-  int unsigned                queue_cells        [TM_PORTS][TM_QUEUES];
-  tm_copy_t                   in_flight          [$];
-  hdr_in_t                    offered;
-  bit                         offer_valid = 1'b0;
-  int unsigned                offer_port;
-  int unsigned                offer_queue;
+  tm_packet_t              store                 [int unsigned];
+  tm_copy_t                queues                [TM_PORTS]                 [TM_QUEUES] [$];
+  int unsigned             queue_cells           [TM_PORTS]                 [TM_QUEUES];
+  tm_copy_t                in_flight             [       $];
+  hdr_in_t                 offered;
+  bit                      offer_valid = 1'b0;
+  int unsigned             offer_port;
+  int unsigned             offer_queue;
 
   // results
-  longint                     enqueued = 0;
-  longint                     ingress_drops = 0;
-  longint                     oversize_drops = 0;
-  longint                     copies[4] = '{default: 0};
-  longint                     dequeued = 0;
-  longint                     transmitted = 0;
-  longint                     egress_drops = 0;
-  longint                     wire_bytes = 0;
-  longint                     wire_mismatches = 0;
-  longint                     tm_errors = 0;
-  int unsigned                max_cells = 0;
-  int unsigned                same_port_mirrors = 0;
-  int unsigned                longest_queued = 0;
+  longint                  enqueued = 0;
+  longint                  ingress_drops = 0;
+  longint                  oversize_drops = 0;
+  longint                  copies                [       4] = '{default: 0};
+  longint                  dequeued = 0;
+  longint                  transmitted = 0;
+  longint                  egress_drops = 0;
+  longint                  wire_bytes = 0;
+  longint                  wire_mismatches = 0;
+  longint                  tm_errors = 0;
+  int unsigned             max_cells = 0;
+  int unsigned             same_port_mirrors = 0;
+  int unsigned             longest_queued = 0;
 
   // a corrupted expectation, to show that a wrong byte on the wire fails the test
-  bit                         selftest = 1'b0;
+  bit                      selftest = 1'b0;
   initial selftest = $test$plusargs("sys_selftest");
 
   initial begin
@@ -142,12 +142,12 @@ module pzl_sys_tm
 
   // a packet from the ingress: joined with its payload, dropped, or queued as its copies
   function automatic void enqueue(block_out_t o);
-    tm_meta_t     word;
-    byte unsigned original[$];
-    tm_packet_t   p;
-    tm_target_t   targets[$];
-    bit [1:0]     kinds[$];
-    int unsigned  queued_len;
+    tm_meta_t           word;
+    byte unsigned       original   [$];
+    tm_packet_t         p;
+    tm_target_t         targets    [$];
+    bit           [1:0] kinds      [$];
+    int unsigned        queued_len;
 
     received++;
     if (received > granted) begin
@@ -187,9 +187,9 @@ module pzl_sys_tm
       end
     end else begin
       tm_target_t t;
-      t.port = word.egress_port;
+      t.port  = word.egress_port;
       t.queue = word.egress_queue;
-      t.rid = '0;
+      t.rid   = '0;
       targets.push_back(t);
       kinds.push_back(COPY_ORIGINAL);
     end
@@ -246,8 +246,8 @@ module pzl_sys_tm
     tm_copy_t     c;
     tm_meta_t     seen_word;
     tm_meta_t     exp_word;
-    byte unsigned seen_wire[$];
-    byte unsigned exp_wire[$];
+    byte unsigned seen_wire [$];
+    byte unsigned exp_wire  [$];
 
     tx_received++;
     if (tx_received > tx_granted) begin
@@ -265,7 +265,7 @@ module pzl_sys_tm
       return;
     end
     seen_word = tm_meta_t'(o.seen.meta);
-    exp_word = tm_meta_t'(o.expected.meta);
+    exp_word  = tm_meta_t'(o.expected.meta);
 
     if (seen_word.drop || exp_word.drop) begin
       if (seen_word.drop != exp_word.drop) wire_mismatches++;
@@ -273,21 +273,27 @@ module pzl_sys_tm
     end else begin
       for (int i = 0; i < int'(o.seen.hdr_len); i++) seen_wire.push_back(o.seen.hdr[8*i+:8]);
       for (int i = int'(seen_word.payload_off); i < store[c.packet].bytes.size(); i++)
-        seen_wire.push_back(store[c.packet].bytes[i]);
+      seen_wire.push_back(store[c.packet].bytes[i]);
       for (int i = 0; i < int'(o.expected.hdr_len); i++) exp_wire.push_back(o.expected.hdr[8*i+:8]);
       for (int i = int'(exp_word.payload_off); i < store[c.packet].bytes.size(); i++)
-        exp_wire.push_back(store[c.packet].bytes[i]);
+      exp_wire.push_back(store[c.packet].bytes[i]);
       if (selftest && transmitted == 5) exp_wire[exp_wire.size()-1] ^= 8'h01;
       if (seen_wire != exp_wire) begin
         int unsigned first;
         first = 0;
         while (first < seen_wire.size() && first < exp_wire.size() &&
                seen_wire[first] == exp_wire[first])
-          first++;
+        first++;
         wire_mismatches++;
         fail($sformatf(
              "egress packet %0d (copy %0d of packet %0d): %0d bytes on the wire, %0d expected, first difference at byte %0d",
-             o.seq, c.copy, c.packet, seen_wire.size(), exp_wire.size(), first));
+             o.seq,
+             c.copy,
+             c.packet,
+             seen_wire.size(),
+             exp_wire.size(),
+             first
+             ));
       end
       transmitted++;
       wire_bytes += seen_wire.size();
@@ -309,13 +315,13 @@ module pzl_sys_tm
     begin
       int unsigned pick;
       tm_copy_t    c;
-      pick = candidates[$urandom_range(candidates.size() - 1, 0)];
+      pick = candidates[$urandom_range(candidates.size()-1, 0)];
       offer_port = pick / TM_QUEUES;
       offer_queue = pick % TM_QUEUES;
       c = queues[offer_port][offer_queue][0];
       offered = '{default: '0};
       for (int i = 0; i < HDR_BYTES && i < store[c.packet].bytes.size(); i++)
-        offered.data[8*i+:8] = store[c.packet].bytes[i];
+      offered.data[8*i+:8] = store[c.packet].bytes[i];
       offered.byte_count = HDR_LEN_W'((store[c.packet].bytes.size() > HDR_BYTES) ?
                                       HDR_BYTES : store[c.packet].bytes.size());
       offered.pkt_len = PKT_LEN_W'(store[c.packet].bytes.size());

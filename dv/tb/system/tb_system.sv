@@ -49,29 +49,29 @@ module tb;
   logic                     tx_credit;
 
   // control ports, digest streams and interrupts, ingress [0] and egress [1]
-  logic   [AXIL_ADDR_W-1:0] axil_awaddr           [2];
-  logic                     axil_awvalid          [2];
-  logic                     axil_awready          [2];
-  logic   [AXIL_DATA_W-1:0] axil_wdata            [2];
-  logic   [            3:0] axil_wstrb            [2];
-  logic                     axil_wvalid           [2];
-  logic                     axil_wready           [2];
-  logic   [            1:0] axil_bresp            [2];
-  logic                     axil_bvalid           [2];
-  logic                     axil_bready           [2];
-  logic   [AXIL_ADDR_W-1:0] axil_araddr           [2];
-  logic                     axil_arvalid          [2];
-  logic                     axil_arready          [2];
-  logic   [AXIL_DATA_W-1:0] axil_rdata            [2];
-  logic   [            1:0] axil_rresp            [2];
-  logic                     axil_rvalid           [2];
-  logic                     axil_rready           [2];
-  logic                     axis_tvalid           [2];
-  logic                     axis_tready           [2];
-  logic   [AXIS_DATA_W-1:0] axis_tdata            [2];
-  logic   [AXIS_KEEP_W-1:0] axis_tkeep            [2];
-  logic                     axis_tlast            [2];
-  logic                     irq                   [2];
+  logic   [AXIL_ADDR_W-1:0] axil_awaddr       [2];
+  logic                     axil_awvalid      [2];
+  logic                     axil_awready      [2];
+  logic   [AXIL_DATA_W-1:0] axil_wdata        [2];
+  logic   [            3:0] axil_wstrb        [2];
+  logic                     axil_wvalid       [2];
+  logic                     axil_wready       [2];
+  logic   [            1:0] axil_bresp        [2];
+  logic                     axil_bvalid       [2];
+  logic                     axil_bready       [2];
+  logic   [AXIL_ADDR_W-1:0] axil_araddr       [2];
+  logic                     axil_arvalid      [2];
+  logic                     axil_arready      [2];
+  logic   [AXIL_DATA_W-1:0] axil_rdata        [2];
+  logic   [            1:0] axil_rresp        [2];
+  logic                     axil_rvalid       [2];
+  logic                     axil_rready       [2];
+  logic                     axis_tvalid       [2];
+  logic                     axis_tready       [2];
+  logic   [AXIS_DATA_W-1:0] axis_tdata        [2];
+  logic   [AXIS_KEEP_W-1:0] axis_tkeep        [2];
+  logic                     axis_tlast        [2];
+  logic                     irq               [2];
 
   // clock and cycle count
   initial clk = 1'b0;
@@ -342,8 +342,7 @@ module tb;
   // outputs of both blocks low in reset
   always @(posedge clk) begin
     if (!rst_n && (irq[0] === 1'b1 || irq[1] === 1'b1)) tb_error("tb: o_irq high in reset");
-    if (!rst_n && (tm_valid === 1'b1 || tx_valid === 1'b1))
-      tb_error("tb: a packet out in reset");
+    if (!rst_n && (tm_valid === 1'b1 || tx_valid === 1'b1)) tb_error("tb: a packet out in reset");
     if (!rst_n && (hdr_ready === 1'b1 || deq_ready === 1'b1))
       tb_error("tb: o_hdr_ready high in reset");
   end
