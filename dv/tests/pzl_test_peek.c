@@ -6,7 +6,7 @@
 extern "C" {
 #endif
 
-#define PEEK_STAGES 16
+#define PEEK_STAGES 32
 #define PEEK_UNITS 4
 #define PEEK_ROWS 8192
 #define PEEK_WORDS 8

@@ -56,6 +56,8 @@ module pzl_test_peek #(
       close = find(path, "]", at);
       foreach (UnitNames[u]) if (find(path, UnitNames[u], at) >= 0) unit = u;
       if (unit >= 0) stage = path.substr(at + 8, close - 1).atoi();
+      // the egress block of the system bench keeps its copies at stages 16 and up
+      if (unit >= 0 && find(path, "u_egress_block.") >= 0) stage += 16;
     end
 
     // the start state, random in a Verilator run
