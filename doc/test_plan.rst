@@ -498,6 +498,111 @@ also drives the TM's fields, and the model runs its egress admission.
        the program again with bad headers among the packets, ``bad_hdr`` and
        ``o_irq``, and all stateful rows against the model
 
+System test
+===========
+
+``top_system`` joins ``pzl_top``, a TM model and ``pzl_egress_top`` in one
+bench (``dv/tb/system``). Each block has its own AXI4-Lite master, digest sink,
+scoreboard and model, the egress one built for the egress direction. Each
+scoreboard steps its model in the order of the stream that enters its parser,
+as in the top-level testbench, and takes the header of each packet from the
+handshake at its block's header port, TM fields included.
+
+Both programs run in stage 0, where every packet misses an empty exact table
+and runs the miss action, which also counts and meters the packet on one
+resource. The ingress action pushes a VLAN tag, so every packet grows by 4
+bytes, and takes the TM's decisions from header fields: the egress port from
+the UDP source port, the queue from the TOS byte, the multicast group from the
+UDP destination port, the mirror session from the IPv4 identification and the
+drop bit from the TTL. It also fills four user words. The egress action copies
+the replication id, both queue depths, the enqueue and arrival times, the
+ingress port, the queued length, the kind of copy, the queue and the ingress
+parse error into header fields and user words, and drops a packet by a second
+TTL bit.
+
+The TM model pairs each packet from the ingress with its original by order. It
+frees a packet with ``drop`` set, and it drops a packet whose queued length
+(``emitted_len + pkt_len - payload_off``) is above 16,383 bytes and counts it.
+Otherwise it keeps the packet as queued, the edited header followed by the
+original from ``payload_off``, and makes its copies:
+
+* a packet with a multicast group known to the test goes to every member of
+  the group (port, queue and replication id) as a multicast copy, and any
+  other packet goes to its egress port and queue as the original
+* a known mirror session adds a mirror copy to the session's port and queue.
+  Session 1 sends to port 3, and 80 % of the unicast packets mirrored to it
+  are sent to port 3 too, so both copies leave on one port with one word.
+
+There are 8 ports with 4 queues each, and depths count 64-byte cells, the copy
+itself included, at enqueue and at dequeue. Times count clocks from a base.
+The dequeue side offers the head of a random non-empty queue, with gaps, and
+slows down to 15 % of the clocks for a sixth of the traffic so that queues
+fill. A packet holds one of 256 places until its last copy is sent or
+dropped, and the ingress gets a credit for every free place. The transmit side
+grants the egress credits for 48 places of its own.
+
+Every packet leaving the ingress is compared with the ingress model, and
+every packet leaving the egress with the egress model (edited header, length,
+metadata and latency). The whole packet on the wire, ``o_tx_hdr_len`` bytes of
+``o_tx_hdr`` followed by the queued packet from ``payload_off`` of
+``o_tx_meta``, must equal the one built from the model's output. At the end
+every packet must have drained, every queued copy must have been sent or
+dropped, and the oversize drops and the mirror copies on the original's port
+must number what the stimulus planned. ``PKT_IN``, ``PKT_OUT``, ``CREDITS``,
+``ERR_STATUS`` and ``ID`` of both blocks are read, every SALU, counter and
+meter row of both blocks is compared with its model, and the rows that the
+models mark as touched are read through AXI4-Lite. ``+sys_selftest`` corrupts
+one expected metadata word and one expected wire byte, and the run then
+fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``top_system``
+     - 300 packets of 64 to 16,383 bytes, in the CI list
+   * - ``top_system_long``
+     - 4,000 packets at another seed, time stamps that wrap past 2^48 during
+       the run, in the full list only
+
+The bench covers no bad header, reset, digest or table change under traffic,
+which the ingress and egress benches test. One ``top_system`` run at 300
+packets cost:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 14 14 24
+
+   * - Simulator
+     - Clocks
+     - Wall time
+     - Processor time
+     - Peak memory
+     - Make target
+   * - the simulator
+     - 11,204
+     - 156 s
+     - 190 s
+     - 3.02 GB
+     - ``make run-one T=top_system``
+   * - Verilator
+     - 11,140
+     - 115 s
+     - 104 s
+     - 0.08 GB
+     - ``make vl-test VL_TESTS=top_system``
+
+The simulator's figures include its compilation of the bench. Verilator's are
+the run alone, and its first build of the bench took 923 s of wall time, 524 s
+of processor time and 1.54 GB, with one job on a machine loaded by other work.
+The clock counts differ because the two simulators draw different random
+numbers from the same seed. About 8,700 of the clocks are the initialization
+of both blocks, during which both programs are loaded. ``top_system_long``
+took 33,682 clocks, 559 s of processor time and 4.98 GB in the simulator
+(``make run-one T=top_system_long``).
+
 Test lists
 ==========
 
