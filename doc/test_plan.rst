@@ -488,7 +488,7 @@ also drives the TM's fields, and the model runs its egress admission.
        every packet (the formula for this program, limit 160), ``ID`` and the
        stateful rows against the model at the end. ``+egr_selftest`` corrupts
        one expectation, and the run must then fail
-   * - ``top_egress_reset``
+   * - ``top_egress_reset``, ``top_egress_reset_2state``
      - the egress block reset in mid-traffic with the L2/L3 program and random
        TM fields on every header (ingress word, queue, kind of copy,
        replication id, depths, enqueue time); outputs low in every clock of
@@ -496,7 +496,8 @@ also drives the TM's fields, and the model runs its egress admission.
        clock *R* with the ready signals high and the other outputs low in it,
        ``ID`` reading ``0x505A4C02``, ``CREDITS`` after initialization, then
        the program again with bad headers among the packets, ``bad_hdr`` and
-       ``o_irq``, and all stateful rows against the model
+       ``o_irq``, and all stateful rows against the model; the two-state
+       copy starts from a random two-state value in every register
 
 System test
 ===========

@@ -101,6 +101,7 @@ $(foreach t,$(TOP_FULL_TESTS),$(eval TEST.$(t)_sva := $(TOP_SVA_FILES) $(wordlis
 # they get no copy with the ingress checkers bound
 EGRESS_FILES := dv/tb/egress_tb.f
 TEST.top_egress_reset := $(EGRESS_FILES) tb 81 -initreg random:81 +TEST=egress_reset +seed=81
+TEST.top_egress_reset_2state := $(EGRESS_FILES) tb 87 --two-state=random:87 --two-state-module pzl_egress_top +TEST=egress_reset +seed=87
 
 # ingress, TM model and egress joined, on the system bench; the long form wraps the time stamps
 SYSTEM_FILES := dv/tb/system/system_tb.f
