@@ -154,7 +154,9 @@ module tb;
       .i_tlast (axis_tlast)
   );
 
-  pzl_tb_sb u_sb (
+  pzl_tb_sb #(
+      .DIRECTION(DIRECTION)
+  ) u_sb (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_cycle    (cycle),
