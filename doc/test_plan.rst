@@ -499,6 +499,37 @@ also drives the TM's fields, and the model runs its egress admission.
        ``o_irq``, and all stateful rows against the model; the two-state
        copy starts from a random two-state value in every register
 
+One ``top_egress`` run cost:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 14 14 24
+
+   * - Simulator
+     - Clocks
+     - Wall time
+     - Processor time
+     - Peak memory
+     - Make target
+   * - the simulator
+     - 37,968
+     - 124 s
+     - 149 s
+     - 1.65 GB
+     - ``make run-one T=top_egress``
+   * - Verilator
+     - 38,011
+     - 163 s
+     - 162 s
+     - 0.06 GB
+     - ``make vl-test VL_TESTS=top_egress``
+
+The simulator's figures include its compilation of the bench, and Verilator's
+are the run alone. Verilator's first build of the egress bench and this run
+took 1,103 s of wall time and 1,020 s of processor time together, with a peak
+of 1.80 GB, on a machine loaded by other work. About 11,900 of the clocks pass before the first header, in the
+initialization and the loading of the program.
+
 System test
 ===========
 
