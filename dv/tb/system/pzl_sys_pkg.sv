@@ -21,6 +21,8 @@ package pzl_sys_pkg;
     bit [RID_W-1:0]    rid;
     bit [QDEPTH_W-1:0] enq_depth;
     bit [TS_W-1:0]     enq_timestamp;
+    bit [QDEPTH_W-1:0] deq_depth;
+    bit [TS_W-1:0]     deq_timestamp;
     int unsigned       cells;
   } tm_copy_t;
 

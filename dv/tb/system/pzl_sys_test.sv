@@ -343,6 +343,127 @@ module pzl_sys_test
     sent++;
   endtask
 
+  // Both programs are fixed, so what they do to each packet follows from the stimulus and the
+  // TM's record of the copy alone. These checks use neither model.
+
+  longint stimulus_checks = 0;
+  longint stimulus_errors = 0;
+
+  function automatic void stimulus_check(bit ok, string msg);
+    stimulus_checks++;
+    if (!ok) begin
+      stimulus_errors++;
+      if (stimulus_errors <= 20) $error("test: %s", msg);
+    end
+  endfunction
+
+  function automatic bit [15:0] bytes16(byte unsigned bytes[$], int unsigned at);
+    return {bytes[at], bytes[at+1]};
+  endfunction
+
+  function automatic bit [31:0] bytes32(byte unsigned bytes[$], int unsigned at);
+    return {bytes[at], bytes[at+1], bytes[at+2], bytes[at+3]};
+  endfunction
+
+  // ingress: a VLAN tag pushed after the source MAC, the TM's decisions from header fields
+  function automatic void check_ingress(block_out_t o, byte unsigned original[$]);
+    tm_meta_t word;
+    string    what;
+    word = tm_meta_t'(o.seen.meta);
+    what = $sformatf("ingress packet %0d:", o.seq);
+    stimulus_check(
+        word.payload_off == 42 && word.emitted_len == 46 && o.seen.hdr_len == 46 &&
+                   word.parse_err == 0,
+        $sformatf(
+        "%s payload_off %0d, emitted_len %0d, length %0d, parse error %0d",
+        what,
+        word.payload_off,
+        word.emitted_len,
+        o.seen.hdr_len,
+        word.parse_err
+        ));
+    for (int i = 0; i < 12; i++) begin
+      stimulus_check(o.seen.hdr[8*i+:8] == original[i], $sformatf("%s MAC byte %0d", what, i));
+    end
+    stimulus_check(
+        {o.seen.hdr[8*12+:8], o.seen.hdr[8*13+:8]} == 16'h8100 &&
+                   {o.seen.hdr[8*14+:8], o.seen.hdr[8*15+:8]} == PushedVid &&
+                   {o.seen.hdr[8*16+:8], o.seen.hdr[8*17+:8]} == 16'h0800,
+        $sformatf("%s VLAN tag", what));
+    for (int i = 14; i < 42; i++) begin
+      stimulus_check(o.seen.hdr[8*(i+4)+:8] == original[i], $sformatf(
+                     "%s header byte %0d moved to %0d", what, i, i + 4));
+    end
+    stimulus_check(word.egress_port == PORT_W'(original[35] & 8'h07), $sformatf(
+                   "%s egress_port %0d", what, word.egress_port));
+    stimulus_check(word.egress_queue == (original[15] & 8'h03), $sformatf(
+                   "%s egress_queue %0d", what, word.egress_queue));
+    stimulus_check(word.mcast == 16'(original[37] & 8'h03), $sformatf(
+                   "%s mcast %0d", what, word.mcast));
+    stimulus_check(word.mirror == 16'(original[19] & 8'h03), $sformatf(
+                   "%s mirror %0d", what, word.mirror));
+    stimulus_check(word.drop == original[22][0], $sformatf("%s drop %0d", what, word.drop));
+    stimulus_check(
+        word.in_port == o.hdr.port && word.pkt_len == PKT_LEN_W'(original.size()) &&
+                   word.timestamp == o.hdr.timestamp,
+        $sformatf("%s in_port, pkt_len or timestamp", what));
+    stimulus_check(word.user[0] == bytes32(original, 26) && word.user[1] == bytes32(original, 30
+                   ) && word.user[2] == 32'hB21D_6E00 && word.user[3] == o.hdr.timestamp[31:0],
+                   $sformatf("%s user words", what));
+  endfunction
+
+  // egress: the TM's record of the copy written into the header and the user words
+  function automatic void check_egress(block_out_t o, tm_copy_t c, tm_packet_t p);
+    tm_meta_t        word;
+    tm_meta_t        ingress_word;
+    string           what;
+    bit       [15:0] queued_len;
+    word = tm_meta_t'(o.seen.meta);
+    ingress_word = tm_meta_t'(p.meta);
+    queued_len = 16'(p.bytes.size());
+    what = $sformatf("egress packet %0d (copy %0d of packet %0d):", o.seq, c.copy, c.packet);
+    stimulus_check(word.drop == p.bytes[26][1], $sformatf("%s drop %0d", what, word.drop));
+    stimulus_check(
+        word.egress_port == c.port && word.egress_queue == c.queue &&
+                   word.mcast == ingress_word.mcast && word.mirror == ingress_word.mirror &&
+                   word.in_port == ingress_word.in_port && word.pkt_len == PKT_LEN_W'(queued_len) &&
+                   word.timestamp == c.deq_timestamp && word.parse_err == 0,
+        $sformatf("%s metadata fields", what));
+    stimulus_check(
+        word.user[0] == c.enq_timestamp[31:0] &&
+                   word.user[1] == ingress_word.timestamp[31:0] &&
+                   word.user[2] == c.deq_timestamp[31:0] &&
+                   word.user[4] == ingress_word.user[0] + 32'd1 &&
+                   word.user[5] == ingress_word.user[2] &&
+                   word.user[6] == ingress_word.user[6] && word.user[7] == ingress_word.user[7],
+        $sformatf("%s user words", what));
+    if (word.drop) return;
+    stimulus_check(o.seen.hdr_len == 46 && word.payload_off == 46, $sformatf(
+                   "%s length %0d, payload_off %0d", what, o.seen.hdr_len, word.payload_off));
+    stimulus_check(
+        o.seen.hdr[8*4+:16] == {c.enq_timestamp[39:32], c.enq_timestamp[47:40]} &&
+                   o.seen.hdr[8*10+:16] ==
+                   {ingress_word.timestamp[39:32], ingress_word.timestamp[47:40]},
+        $sformatf("%s times in the MAC addresses", what));
+    stimulus_check(bytes16(p.bytes, 12) == 16'h8100 && bytes16(p.bytes, 16) == 16'h0800, $sformatf(
+                   "%s queued VLAN tag", what));
+    stimulus_check({o.seen.hdr[8*14+:8], o.seen.hdr[8*15+:8]} == 16'(c.port), $sformatf(
+                   "%s port in the VLAN tag", what));
+    stimulus_check(o.seen.hdr[8*19+:8] == 8'(c.copy), $sformatf("%s kind of copy", what));
+    stimulus_check({o.seen.hdr[8*20+:8], o.seen.hdr[8*21+:8]} == queued_len, $sformatf(
+                   "%s queued length", what));
+    stimulus_check({o.seen.hdr[8*22+:8], o.seen.hdr[8*23+:8]} == 16'(ingress_word.in_port),
+                   $sformatf("%s ingress port", what));
+    stimulus_check(o.seen.hdr[8*26+:8] == c.queue && o.seen.hdr[8*27+:8] == 8'h00, $sformatf(
+                   "%s queue and ingress parse error", what));
+    stimulus_check(
+        {o.seen.hdr[8*28+:8], o.seen.hdr[8*29+:8]} == c.enq_depth &&
+                   {o.seen.hdr[8*42+:8], o.seen.hdr[8*43+:8]} == c.deq_depth,
+        $sformatf("%s queue depths", what));
+    stimulus_check({o.seen.hdr[8*44+:8], o.seen.hdr[8*45+:8]} == c.rid, $sformatf(
+                   "%s replication id", what));
+  endfunction
+
   // every register cell of both blocks against the models
 
 `ifdef VERILATOR
@@ -651,7 +772,11 @@ module pzl_sys_test
     $display("test: %0d register rows compared, %0d hold state, %0d differ, %0d rows read back",
              rows_compared, rows_nonzero, rows_bad, touched_reads);
 
-    errors = test_errors + tb.u_sb_ingress.errors() + tb.u_sb_egress.errors() +
+    expect_that(stimulus_checks > 0, "no check against the stimulus ran");
+    $display("test: %0d checks against the stimulus and the TM's records, %0d failed",
+             stimulus_checks, stimulus_errors);
+
+    errors = test_errors + stimulus_errors + tb.u_sb_ingress.errors() + tb.u_sb_egress.errors() +
         tb.u_tm.tm_errors + tb.u_tm.wire_mismatches + tb.u_sink_ingress.rule_errors +
         tb.u_sink_egress.rule_errors + tb_error_count;
     if (errors == 0 && test_checks > 0) $display("PASS %s", test_name);

@@ -160,6 +160,7 @@ module pzl_sys_tm
     end
     original = orig_q.pop_front();
     word = tm_meta_t'(o.seen.meta);
+    tb.u_test.check_ingress(o, original);
 
     if (word.drop) begin
       ingress_drops++;
@@ -266,6 +267,7 @@ module pzl_sys_tm
     end
     seen_word = tm_meta_t'(o.seen.meta);
     exp_word  = tm_meta_t'(o.expected.meta);
+    tb.u_test.check_egress(o, c, store[c.packet]);
 
     if (seen_word.drop || exp_word.drop) begin
       if (seen_word.drop != exp_word.drop) wire_mismatches++;
@@ -360,6 +362,8 @@ module pzl_sys_tm
         tm_copy_t c;
         c = queues[offer_port][offer_queue].pop_front();
         queue_cells[offer_port][offer_queue] -= c.cells;
+        c.deq_depth = o_hdr_deq_depth;
+        c.deq_timestamp = o_hdr_timestamp;
         in_flight.push_back(c);
         dequeued++;
       end

@@ -170,16 +170,23 @@ module tb;
   );
 
   pzl_tb_hdr_src u_src (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_cycle     (cycle),
-      .o_valid     (hdr_valid),
-      .i_ready     (hdr_ready),
-      .o_data      (hdr_data),
-      .o_byte_count(hdr_byte_count),
-      .o_port      (hdr_port),
-      .o_pkt_len   (hdr_pkt_len),
-      .o_timestamp (hdr_timestamp)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cycle        (cycle),
+      .o_valid        (hdr_valid),
+      .i_ready        (hdr_ready),
+      .o_data         (hdr_data),
+      .o_byte_count   (hdr_byte_count),
+      .o_port         (hdr_port),
+      .o_pkt_len      (hdr_pkt_len),
+      .o_timestamp    (hdr_timestamp),
+      .o_meta         (),
+      .o_queue        (),
+      .o_copy         (),
+      .o_rid          (),
+      .o_enq_depth    (),
+      .o_deq_depth    (),
+      .o_enq_timestamp()
   );
 
   pzl_sys_tm u_tm (
