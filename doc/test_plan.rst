@@ -587,6 +587,15 @@ models mark as touched are read through AXI4-Lite. ``+sys_selftest`` corrupts
 one expected metadata word and one expected wire byte, and the run then
 fails.
 
+Both programs are fixed, so every packet is also checked against its stimulus
+and the TM's record of its copy, without either model. At the ingress these
+checks cover the pushed tag, the moved header bytes and each TM decision and
+user word against the header field that it came from. At the egress they cover
+each intrinsic value in the header field or user word that it was copied to
+(port, kind of copy, queued length, ingress port, queue, both depths,
+replication id, and the enqueue, arrival and dequeue times), the drop bit and
+the metadata fields.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -615,9 +624,9 @@ packets cost:
      - Make target
    * - the simulator
      - 11,204
-     - 156 s
-     - 190 s
-     - 3.02 GB
+     - 124 s
+     - 192 s
+     - 3.39 GB
      - ``make run-one T=top_system``
    * - Verilator
      - 11,140
@@ -626,13 +635,14 @@ packets cost:
      - 0.08 GB
      - ``make vl-test VL_TESTS=top_system``
 
-The simulator's figures include its compilation of the bench. Verilator's are
+The simulator's figures include its compilation of the bench, and its peak
+memory was 3.02 to 3.69 GB in three runs of the same test. Verilator's are
 the run alone, and its first build of the bench took 923 s of wall time, 524 s
 of processor time and 1.54 GB, with one job on a machine loaded by other work.
 The clock counts differ because the two simulators draw different random
 numbers from the same seed. About 8,700 of the clocks are the initialization
 of both blocks, during which both programs are loaded. ``top_system_long``
-took 33,682 clocks, 559 s of processor time and 4.98 GB in the simulator
+took 33,682 clocks, 487 s of processor time and 5.00 GB in the simulator
 (``make run-one T=top_system_long``).
 
 Test lists
