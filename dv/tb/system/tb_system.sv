@@ -342,6 +342,7 @@ module tb;
     rst_n = 1'b1;
   endtask
 
+  // the bus models check the blocks' outputs in every clock of a reset
   function automatic bit reset_checked();
     return 1'b1;
   endfunction
