@@ -630,15 +630,17 @@ packets cost:
      - ``make run-one T=top_system``
    * - Verilator
      - 11,140
-     - 115 s
-     - 104 s
+     - 97 s
+     - 97 s
      - 0.08 GB
      - ``make vl-test VL_TESTS=top_system``
 
 The simulator's figures include its compilation of the bench, and its peak
 memory was 3.02 to 3.69 GB in three runs of the same test. Verilator's are
-the run alone, and its first build of the bench took 923 s of wall time, 524 s
-of processor time and 1.54 GB, with one job on a machine loaded by other work.
+the run alone. Its first build of the bench took 923 s of wall time, 524 s of
+processor time and 1.54 GB with one job on a machine loaded by other work, and
+a rebuild after a change to the bench alone took 75 s at four jobs, the design
+coming from the compiler cache.
 The clock counts differ because the two simulators draw different random
 numbers from the same seed. About 8,700 of the clocks are the initialization
 of both blocks, during which both programs are loaded. ``top_system_long``
