@@ -644,7 +644,7 @@ coming from the compiler cache.
 The clock counts differ because the two simulators draw different random
 numbers from the same seed. About 8,700 of the clocks are the initialization
 of both blocks, during which both programs are loaded. ``top_system_long``
-took 33,682 clocks, 487 s of processor time and 5.00 GB in the simulator
+took 33,682 clocks, 546 s of processor time and 5.50 GB in the simulator
 (``make run-one T=top_system_long``).
 
 Test lists
