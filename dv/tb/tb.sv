@@ -4,6 +4,7 @@ module tb;
   import pzl_tb_pkg::*;
 
   localparam real ClockPeriod = 2.778;
+  localparam direction_e DIRECTION = DIR_INGRESS;
 
   logic                     clk;
   logic                     rst_n;
@@ -153,7 +154,9 @@ module tb;
       .i_tlast (axis_tlast)
   );
 
-  pzl_tb_sb u_sb (
+  pzl_tb_sb #(
+      .DIRECTION(DIRECTION)
+  ) u_sb (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_cycle    (cycle),

@@ -65,7 +65,7 @@ module pzl_test
     fork
       tb.u_drv.wait_init(20000, 64);
     join_none
-    tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_ID), ID_VALUE);
+    tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_ID), tb.u_sb.model.id_value());
   endtask
 
   // every header out, every record counted
@@ -673,6 +673,8 @@ module pzl_test
   `include "pzl_test_spec_rules.svh"
   `include "pzl_test_ternary_flip.svh"
   `include "pzl_test_held_release.svh"
+  `include "pzl_test_egress.svh"
+  `include "pzl_test_egress_reset.svh"
 
   initial begin
     bit found;
@@ -717,6 +719,8 @@ module pzl_test
         if (!found) dispatch_spec_rules(test_name, found);
         if (!found) dispatch_ternary_flip(test_name, found);
         if (!found) dispatch_held_release(test_name, found);
+        if (!found) dispatch_egress(test_name, found);
+        if (!found) dispatch_egress_reset(test_name, found);
         if (!found) begin
           $error("test: unknown test %s", test_name);
           $finish;
