@@ -17,9 +17,12 @@ VL_COST := dv/vl_test_cost.txt
 vl_order = $(shell printf '%s\n' $(1) | awk -v cores=$(NPROC) -v unknown_kb=$(VL_JOB_KB) \
   -f dv/test_order.awk /proc/meminfo $(2) -)
 
+# Every C++ file costs the compiler about half a second before its first line (the
+# precompiled header and the compiler's own start), so Verilator writes few large files.
+VL_SPLIT ?= 50000
 VL_FLAGS := --cc --exe --timing --assert --timescale 1ns/1ps --x-assign unique \
   --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --prefix Vsim -o sim \
-  --output-split 5000 --output-split-cfuncs 2000
+  --output-split $(VL_SPLIT) --output-split-cfuncs 2000
 VL_COV_FLAGS := --coverage-line --coverage-user $(COV_DIR)/coverage_off.vlt
 
 # The evaluation code of the top level is optimized: the top-level runs are most of the
@@ -30,11 +33,13 @@ VL_COV_FLAGS := --coverage-line --coverage-user $(COV_DIR)/coverage_off.vlt
 VL_OPT ?= -O1
 VL_UNIT_OPT ?= -O0
 VL_OPT_SLOW ?= -O0
+VL_TEST_OPT ?= -O0
+VL_TEST_MK := $(abspath dv/vl_test_opt.mk)
 VL_OPT_TESTS ?= parser exact
 vl_fast_opt = $(if $(filter $(1),$(VL_TOP_BUILDS) $(foreach t,$(VL_OPT_TESTS),$(call \
   vl_build,$(t)))),$(VL_OPT),$(VL_UNIT_OPT))
 vl_make_flags = OPT_FAST=$(call vl_fast_opt,$(1)) OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=-O2 \
-  $(if $(VL_CCACHE),OBJCACHE=ccache)
+  VL_OPT=$(call vl_fast_opt,$(1)) VL_TEST_OPT=$(VL_TEST_OPT) $(if $(VL_CCACHE),OBJCACHE=ccache)
 
 # every build compiles the same Verilator runtime, which ccache then does only once
 VL_CCACHE := $(shell command -v ccache)
@@ -105,9 +110,9 @@ define vl_build_recipe
   if [[ -f $(@D)/Vsim_hier.mk ]]; then \
   for args in $(@D)/V*__hierMkArgs.f; do [[ $$args == */Vsim__hierMkArgs.f ]] || \
   sed -i -E '$(VL_TB_ONLY)' $$args; done && \
-  $(TIMER) -a -o $(@D)/build.time -f 'blocks verilated and compiled in %e s, %U s of CPU, %M kB peak' \
+  MAKEFILES=$(VL_TEST_MK) $(TIMER) -a -o $(@D)/build.time -f 'blocks verilated and compiled in %e s, %U s of CPU, %M kB peak' \
   $(MAKE) --no-print-directory -C $(@D) -f Vsim_hier.mk hier_build $(call vl_make_flags,$*); else \
-  $(TIMER) -a -o $(@D)/build.time -f 'compiled in %e s, %U s of CPU, %M kB peak' \
+  MAKEFILES=$(VL_TEST_MK) $(TIMER) -a -o $(@D)/build.time -f 'compiled in %e s, %U s of CPU, %M kB peak' \
   $(MAKE) --no-print-directory -C $(@D) -f Vsim.mk $(call vl_make_flags,$*); fi; } > $(@D)/build.log 2>&1 \
   || { grep -m 5 '%Error' $(@D)/build.log; echo "build $*: failed, see $(@D)/build.log"; exit 1; }
 @cat $(@D)/build.time
