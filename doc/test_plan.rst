@@ -542,6 +542,57 @@ of ``make run-one``.
      - the bound checkers raise a run's memory and time by about 70 %
        (``top_l2l3``: 3.9 GB and 98 s against 6.6 GB and 174 s)
 
+CI time on two cores
+====================
+
+On two cores every target of ``.ci/run`` keeps both cores busy from its start
+to its end, so its wall time is about half the processor time of its builds
+and runs. The coverage run is the largest part. CI starts from a clean clone
+with an empty ccache, so the coverage run compiles the top level and 22 unit
+benches in full, and ccache serves only the Verilator runtime, which every
+build shares, and the blocks that a second top-level build has in common with
+the first. A cold ccache cost no measurable time: the control unit's bench
+took 57 s of processor time with ccache and 59 s without it.
+
+The compiler's share was cut by the two build settings given under Coverage.
+Each build below is one that ``make coverage`` makes, each from an empty
+ccache, on the shared eight-core machine at loads of 7 to 24. The unit benches
+of both settings were built in the same half hour, one build at a time each.
+Processor time is user and system time for the top level and user time for the
+unit benches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - Files cut at 5,000 statements, tests optimized
+     - New settings
+     - Saved
+   * - Top level (``make coverage``)
+     - 838 s, 1.85 GB
+     - 578 s, 1.38 GB
+     - 260 s
+   * - 22 unit benches
+     - 1,158 s
+     - 810 s
+     - 348 s
+
+The runs take the same time. ``top_short`` took 65 s of processor time in the
+old top-level build and 63 s in the new one, and ``top_errors_ci`` took 417 s
+with its test sequences optimized and 404 s without, each pair run side by
+side. Both tests wrote the same coverage data, all 1,510 points with the same
+counts, from either build. The parser bench keeps its optimized build:
+unoptimized, the build took 101 s less and the run was stopped after 113 s,
+against 17 s optimized.
+
+The last two-core run took 5,771 s, of which the coverage run took 2,896 s.
+Half the 608 s of processor time saved gives an estimate of 2,590 s for the
+coverage run and 5,470 s (91 minutes) for the whole run, with ``make test``,
+``make formal`` and ``make mutants`` as they were. The egress top level and
+the system test add two top-level builds, which the same settings make about
+a third cheaper.
+
 Cost of a top-level test
 ========================
 
@@ -1149,7 +1200,12 @@ built after the plain one and takes from ccache the blocks that carry no
 checker. A unit bench runs for seconds, so its
 evaluation code is compiled without optimization, except in the parser and
 exact-match benches (``VL_OPT_TESTS``), whose runs would then take several
-times as long. ``make vl-test-cost`` writes the processor time and peak memory
+times as long. The C++ files are cut at 50,000 statements (``VL_SPLIT``),
+because every file costs the compiler about half a second before its first
+line. The test sequences of the top level (the files of ``pzl_test`` other
+than its classes) run once and are compiled without optimization
+(``VL_TEST_OPT``, set in ``dv/vl_test_opt.mk``). Neither setting changes the
+model that Verilator writes, its coverage points or its assertions. ``make vl-test-cost`` writes the processor time and peak memory
 of each test of the last coverage run to ``dv/vl_test_cost.txt``, and the
 runs are handed to make longest first by it.
 
