@@ -1,13 +1,23 @@
 module pzl_tb_sb
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
+  import pzl_cfg_pkg::*;
   import pzl_model_pkg::*;
   import pzl_tb_pkg::*;
 (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input longint     i_cycle,
-    input parser_in_t i_parser_in
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input longint                       i_cycle,
+    input parser_in_t                   i_parser_in,
+    input logic       [AXIL_ADDR_W-1:0] i_awaddr,
+    input logic                         i_awvalid,
+    input logic                         i_awready,
+    input logic       [AXIL_DATA_W-1:0] i_wdata,
+    input logic                         i_wvalid,
+    input logic                         i_wready,
+    input logic       [            1:0] i_bresp,
+    input logic                         i_bvalid,
+    input logic                         i_bready
 );
 
   pzl_model    model;
@@ -30,6 +40,8 @@ module pzl_tb_sb
   longint      dig_seen = 0;
   longint      dig_skipped = 0;
   longint      dig_mismatches = 0;
+  // slots and headers out of the order that the control port gave them
+  longint      order_errors = 0;
   // matched records whose head has bits 15:9 of h93 set
   longint      dig_head_high = 0;
   int unsigned resets = 0;
@@ -48,12 +60,35 @@ module pzl_tb_sb
 
   // packets that the test compares itself, still checked here for order and latency
   bit          hand_off = 1'b0;
-  bit          handed_q           [$];
-  accepted_t   hand_in_q          [$];
-  tm_rx_t      hand_rx_q          [$];
+  bit          handed_q          [$];
+  accepted_t   hand_in_q         [$];
+  tm_rx_t      hand_rx_q         [$];
+
+  // Flips as the control port issued them. A flip goes into the model between the headers
+  // accepted up to clock B, the first clock of its CMD write response, and those accepted
+  // later, because its slot enters in B + 1 or in the first later clock that no re-entry
+  // claims, and no header is accepted in between.
+  typedef struct {
+    longint                resp_cycle;
+    longint                command;
+    logic [NUM_STAGES-1:0] mask;
+  } port_flip_t;
+
+  port_flip_t                   port_flip_q          [$];
+  logic       [AXIL_ADDR_W-1:0] write_addr_q         [$];
+  logic       [AXIL_DATA_W-1:0] write_data_q         [$];
+  logic       [           15:0] cmd_addr = '0;
+  bit                           resp_seen = 1'b0;
+  longint                       commands = 0;
+  longint                       command_slots = 0;
+  longint                       port_flips = 0;
+  longint                       flip_resp_cycle = -1;
+  // flips with a header offered in the clock after their response
+  longint                       flip_offers = 0;
+  bit                           flip_command         [longint];
 
   // a corrupted expectation, to show that a mismatch fails the test
-  bit          selftest = 1'b0;
+  bit                           selftest = 1'b0;
 
   initial begin
     model = new();
@@ -66,8 +101,9 @@ module pzl_tb_sb
   endfunction
 
   function automatic void report(string msg);
-    if (mismatches + unexpected + dig_mismatches + lat_bad <= report_limit) $error("%s", msg);
-    else if (mismatches + unexpected + dig_mismatches + lat_bad == report_limit + 1)
+    if (mismatches + unexpected + dig_mismatches + lat_bad + order_errors <= report_limit)
+      $error("%s", msg);
+    else if (mismatches + unexpected + dig_mismatches + lat_bad + order_errors == report_limit + 1)
       $error("sb: further mismatches not printed");
   endfunction
 
@@ -82,6 +118,12 @@ module pzl_tb_sb
         ctrl_slots = 0;
         init_slots = 0;
         flips = 0;
+        port_flips = 0;
+        flip_offers = 0;
+        commands = 0;
+        command_slots = 0;
+        cmd_addr = '0;
+        flip_resp_cycle = -1;
         dig_expected = 0;
         dig_seen = 0;
         dig_skipped = 0;
@@ -94,10 +136,18 @@ module pzl_tb_sb
       hand_in_q.delete();
       hand_rx_q.delete();
       tb.u_src.accepted_q.delete();
+      port_flip_q.delete();
+      flip_command.delete();
+      write_addr_q.delete();
+      write_data_q.delete();
+      resp_seen = 1'b0;
     end else begin
       in_reset = 1'b0;
+      watch_control_port();
+      apply_flips(1'b0);
       case (i_parser_in.slot.kind)
         SLOT_PKT: begin
+          if (tb.u_src.accepted_q.size() != 0) flips_before_header(tb.u_src.accepted_q[0].cycle);
           if (tb.u_src.accepted_q.size() == 0) begin
             unexpected++;
             report(
@@ -128,8 +178,11 @@ module pzl_tb_sb
           read_ret_t r;
           logic [CTRL_DATA_BITS-1:0] rdata;
           logic claimed;
-          model.ctrl_slot(i_parser_in.slot.ctrl, i_parser_in.slot.phv.data[CTRL_DATA_BITS-1:0],
-                          rdata, claimed);
+          if (i_parser_in.slot.ctrl.op != OP_INIT) command_slot(1'b0);
+          // a flip reaches the model from the control port only
+          if (i_parser_in.slot.ctrl.op != OP_FLIP)
+            model.ctrl_slot(i_parser_in.slot.ctrl, i_parser_in.slot.phv.data[CTRL_DATA_BITS-1:0],
+                            rdata, claimed);
           if (i_parser_in.slot.ctrl.op == OP_INIT) init_slots++;
           else if (i_parser_in.slot.ctrl.op == OP_FLIP) flips++;
           else ctrl_slots++;
@@ -141,13 +194,124 @@ module pzl_tb_sb
           end
         end
         SLOT_FLIP: begin
-          model.flip(i_parser_in.slot.ctrl.flip_mask);
+          command_slot(1'b1);
+          apply_flips(1'b0);
           flips++;
         end
         default: ;
       endcase
     end
   end
+
+  // writes of CMD_ADDR and CMD, taken at the first clock of their responses
+  function automatic void watch_control_port();
+    if (i_awvalid && i_awready) write_addr_q.push_back(i_awaddr);
+    if (i_wvalid && i_wready) write_data_q.push_back(i_wdata);
+    if (i_bvalid && !resp_seen) begin
+      if (write_addr_q.size() == 0 || write_data_q.size() == 0) begin
+        unexpected++;
+        report($sformatf("sb: write response with no write taken (cycle %0d)", i_cycle));
+      end else if (i_bresp == 2'b00) begin
+        logic [AXIL_ADDR_W-1:0] addr;
+        logic [AXIL_DATA_W-1:0] data;
+        addr = write_addr_q[0];
+        data = write_data_q[0];
+        if (addr == GLOBAL_BASE + 20'(REG_CMD_ADDR)) cmd_addr = data[15:0];
+        if (addr == GLOBAL_BASE + 20'(REG_CMD)) begin
+          commands++;
+          if (data[CMD_OP_LSB+:3] == 3'(OP_FLIP)) begin
+            port_flip_t f;
+            f.resp_cycle = i_cycle;
+            f.command = commands;
+            f.mask = cmd_addr[NUM_STAGES-1:0];
+            port_flip_q.push_back(f);
+            flip_command[commands] = 1'b1;
+            flip_resp_cycle = i_cycle;
+          end
+        end
+      end
+      resp_seen = 1'b1;
+    end
+
+    // the clock after a flip's response goes to its slot or to a re-entry, never to a header
+    if (i_cycle == flip_resp_cycle + 1 && tb.hdr_valid) flip_offers++;
+    if (i_cycle == flip_resp_cycle + 1 && tb.hdr_valid && tb.hdr_ready) begin
+      order_errors++;
+      report($sformatf(
+             "sb: header accepted in clock %0d, the clock after a flip's response", i_cycle));
+    end
+    if (i_bvalid && i_bready) begin
+      if (write_addr_q.size() != 0) void'(write_addr_q.pop_front());
+      if (write_data_q.size() != 0) void'(write_data_q.pop_front());
+      resp_seen = 1'b0;
+    end
+  endfunction
+
+  function automatic void apply_flip();
+    model.flip(port_flip_q[0].mask);
+    port_flips++;
+    void'(port_flip_q.pop_front());
+  endfunction
+
+  // Flips whose headers before them have all reached the model. With every_due set, also
+  // those that the control slot now at the parser input follows.
+  function automatic void apply_flips(bit every_due);
+    while (port_flip_q.size() != 0 && i_cycle > port_flip_q[0].resp_cycle &&
+           (every_due ? port_flip_q[0].command < command_slots :
+                        port_flip_q[0].command <= command_slots) &&
+           (tb.u_src.accepted_q.size() == 0 ||
+            tb.u_src.accepted_q[0].cycle > port_flip_q[0].resp_cycle)) begin
+      apply_flip();
+    end
+  endfunction
+
+  // a header accepted after a flip's response clock sees the flip
+  function automatic void flips_before_header(longint accept_cycle);
+    while (port_flip_q.size() != 0 && accept_cycle > port_flip_q[0].resp_cycle) begin
+      if (port_flip_q[0].command > command_slots + 1) begin
+        order_errors++;
+        report($sformatf(
+               "sb: header of clock %0d at the parser input before the command ahead of a flip",
+               accept_cycle
+               ));
+      end
+      apply_flip();
+    end
+  endfunction
+
+  // A control or flip slot at the parser input, counted against the commands issued. The
+  // flip itself reaches the model by the rule above, not by its slot.
+  function automatic void command_slot(bit is_flip);
+    command_slots++;
+    if (command_slots > commands) begin
+      unexpected++;
+      report($sformatf(
+             "sb: control slot %0d with only %0d commands issued (cycle %0d)",
+             command_slots,
+             commands,
+             i_cycle
+             ));
+    end else if (is_flip != flip_command.exists(command_slots)) begin
+      unexpected++;
+      report($sformatf(
+             "sb: command %0d %s a flip, but its slot %s (cycle %0d)",
+             command_slots,
+             is_flip ? "is not" : "is",
+             is_flip ? "is" : "is not",
+             i_cycle
+             ));
+    end
+    flip_command.delete(command_slots);
+    if (!is_flip) apply_flips(1'b1);
+    if (port_flip_q.size() != 0 && port_flip_q[0].command < command_slots) begin
+      order_errors++;
+      report($sformatf(
+             "sb: control slot %0d at the parser input before a header accepted ahead of flip %0d",
+             command_slots,
+             port_flip_q[0].command
+             ));
+    end
+  endfunction
 
   // compare between edges
   always @(negedge i_clk) begin
@@ -235,7 +399,7 @@ module pzl_tb_sb
   end
 
   function automatic longint errors();
-    return mismatches + unexpected + dig_mismatches + lat_bad;
+    return mismatches + unexpected + dig_mismatches + lat_bad + order_errors;
   endfunction
 
 endmodule

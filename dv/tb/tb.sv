@@ -157,7 +157,16 @@ module tb;
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_cycle    (cycle),
-      .i_parser_in(dut.u_core.parser_in)
+      .i_parser_in(dut.u_core.parser_in),
+      .i_awaddr   (axil_awaddr),
+      .i_awvalid  (axil_awvalid),
+      .i_awready  (axil_awready),
+      .i_wdata    (axil_wdata),
+      .i_wvalid   (axil_wvalid),
+      .i_wready   (axil_wready),
+      .i_bresp    (axil_bresp),
+      .i_bvalid   (axil_bvalid),
+      .i_bready   (axil_bready)
   );
 
   pzl_tb_drv u_drv (

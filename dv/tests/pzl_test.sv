@@ -140,10 +140,19 @@ module pzl_test
     expect_that(tb.u_sb.lat_checked == tb.u_sb.compared, "latency not checked on every packet");
     $display("test: packets sent %0d compared %0d mismatches %0d latency %0d..%0d", sent,
              tb.u_sb.compared, tb.u_sb.mismatches, tb.u_sb.lat_min, tb.u_sb.lat_max);
+    $display(
+        "test: flips at the control port %0d, %0d with a header offered in the clock after their response, stream order errors %0d",
+        tb.u_sb.port_flips, tb.u_sb.flip_offers, tb.u_sb.order_errors);
     $display("test: parse errors none %0d miss %0d short %0d depth %0d bad_hdr %0d", err_seen[0],
              err_seen[1], err_seen[2], err_seen[3], err_seen[4]);
     $display("test: moves %0d stash inserts %0d flips %0d", tb.u_drv.moves, tb.u_drv.stash_inserts,
              tb.u_sb.flips);
+    expect_that(tb.u_sb.port_flip_q.size() == 0 && tb.u_sb.port_flips == tb.u_sb.flips, $sformatf(
+                "%0d flips issued at the control port reached the model, %0d pending, %0d slots",
+                tb.u_sb.port_flips,
+                tb.u_sb.port_flip_q.size(),
+                tb.u_sb.flips
+                ));
     errors = test_errors + tb.u_drv.errors + tb.u_sb.errors() + tb.u_tm.over_credit +
         tb.u_sink.rule_errors + tb_error_count;
     if (errors == 0 && test_checks > 0 && tb.u_drv.checks > 0) $display("PASS %s", test_name);
