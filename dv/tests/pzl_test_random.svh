@@ -715,7 +715,7 @@ function automatic int unsigned rp_region_pick(int unsigned k, rp_stage_t c, bit
   int unsigned total;
   int unsigned start;
   int unsigned stop;
-  total = rp_chained(k) ? TERN_PAIRS : TERN_ENTRIES;
+  total = (c.tern_len > TERN_HALF_BYTES) ? TERN_PAIRS : TERN_ENTRIES;
   if (c.tern_count == 0) return $urandom_range(total - 1, 0);
   rp_region_units(c, start, stop);
   if (in_region && start < stop) return $urandom_range(stop - 1, start);
@@ -729,10 +729,23 @@ function automatic int unsigned rp_tern_index(int unsigned k, rp_stage_t c);
   return rp_region_pick(k, c, !rp_chance(45));
 endfunction
 
-// the other bank of a stage: same hash and keys, other paths, actions and stateful programs
+// a ternary key length of the other kind, chained against unchained, now and then above 40
+function automatic bit [5:0] rp_tern_len_other(bit [5:0] len);
+  bit [5:0] other;
+  do begin
+    if (rp_chance(15)) other = 6'($urandom_range(63, TERN_KEY_BYTES + 1));
+    else if (len > TERN_HALF_BYTES) other = 6'($urandom_range(TERN_HALF_BYTES, 1));
+    else other = 6'($urandom_range(TERN_KEY_BYTES, TERN_HALF_BYTES + 1));
+  end while (other == len);
+  return other;
+endfunction
+
+// the other bank of a stage: same hash and key selects, other paths, actions, stateful
+// programs and often another ternary key length
 function automatic rp_stage_t rp_mutate(int unsigned k, rp_stage_t c, bit light);
   int unsigned changes;
   rp_stage_t   kept;
+  bit          new_len;
   kept = c;
   changes = light ? 1 : $urandom_range(6, 3);
   repeat (changes) begin
@@ -767,13 +780,16 @@ function automatic rp_stage_t rp_mutate(int unsigned k, rp_stage_t c, bit light)
       end
     endcase
   end
-  if (rp_chance(light ? 20 : 60)) rp_region_other(c, kept);
+  new_len = rp_chance(light ? 20 : 70);
+  if (new_len) c.tern_len = rp_tern_len_other(c.tern_len);
+  if (new_len || rp_chance(light ? 20 : 60)) rp_region_other(c, kept);
 
-  // goal tables stay enabled with their kind and region in both banks, and the first keeps
-  // its gateway
+  // goal tables stay enabled with their kind, key length and region in both banks, and the
+  // first keeps its gateway
   if (rp_goal_stage[k]) begin
     c.enable = kept.enable;
     c.kind = kept.kind;
+    c.tern_len = kept.tern_len;
     c.tern_first = kept.tern_first;
     c.tern_count = kept.tern_count;
   end
@@ -1164,20 +1180,26 @@ function automatic bit [TERN_W-1:0] rp_tern_mask(int unsigned used_bytes);
   return mask;
 endfunction
 
-// an entry or a chained pair built around the key of a flow
+// a key as a table of key length len sees it, zero past the length
+function automatic bit [TERN_KEY_W-1:0] rp_key_cut(bit [TERN_KEY_W-1:0] key, int unsigned len);
+  for (int unsigned j = len; j < TERN_KEY_BYTES; j++) key[8*j+:8] = '0;
+  return key;
+endfunction
+
+// an entry or a chained pair built around the key of a flow, for a bank of key length len
 function automatic pzl_programs_pkg::prog_item_t rp_tern_item(int unsigned k, bit chained,
-                                                              int unsigned index);
+                                                              int unsigned index, int unsigned len);
   bit [TERN_KEY_W-1:0] key;
   bit [TERN_KEY_W-1:0] other;
-  int unsigned len;
-  len = rp_cfg[k][0].tern_len;
   key = (rp_tkeys[k].size() != 0) ?
       rp_tkeys[k][$urandom_range(rp_tkeys[k].size()-1, 0)] : {10{$urandom}};
   other = (rp_tkeys[k].size() != 0) ?
       rp_tkeys[k][$urandom_range(rp_tkeys[k].size()-1, 0)] : {10{$urandom}};
+  key = rp_key_cut(key, len);
+  other = rp_key_cut(other, len);
   if (!chained) begin
     tern_entry_t e;
-    if (rp_chained(k) && index % 2 == 1) begin
+    if (len > TERN_HALF_BYTES && index % 2 == 1) begin
       // the high half of a chained pair
       e.mask  = rp_tern_mask((len > TERN_KEY_BYTES) ? TERN_HALF_BYTES : len - TERN_HALF_BYTES);
       e.value = u_mprog.value_for(key[TERN_W+:TERN_W], e.mask);
@@ -1211,6 +1233,7 @@ function automatic pzl_programs_pkg::prog_item_t rp_tern_sure(
   tern_action_t act;
   int unsigned  len;
   len = rp_cfg[k][0].tern_len;
+  key = rp_key_cut(key, len);
   act = rp_tern_act(k);
   act.valid = 1'b1;
   if (rp_chained(k)) begin
@@ -1308,9 +1331,13 @@ function automatic void rp_plan_stage(int unsigned k);
   // ternary entries around the flows' keys, at random indices
   if (c.kind == MATCH_TERNARY || c.kind == MATCH_EXACT_TERNARY) begin
     int unsigned count;
+    stage_cfg_t  whole;
+    // keys of all 40 bytes, which the entries of each bank cut to its own length
+    whole = cfg;
+    whole.tern_len = 6'(TERN_KEY_BYTES);
     foreach (phvs[i]) begin
       bit [TERN_KEY_W-1:0] key;
-      key = rp_plan.ternary_key(cfg, phvs[i]);
+      key = rp_plan.ternary_key(whole, phvs[i]);
       if (!tseen.exists(key)) rp_tkeys[k].push_back(key);
       tseen[key] = 1'b1;
       // a kind 2 table reaches its ternary block only for keys without an exact entry
@@ -1324,13 +1351,13 @@ function automatic void rp_plan_stage(int unsigned k);
       if (rp_chained(k)) begin
         // a chained table written one half at a time, with other fields in the high half
         if (rp_chance(15)) begin
-          items.push_back(rp_tern_item(k, 1'b0, 2 * index));
-          items.push_back(rp_tern_item(k, 1'b0, 2 * index + 1));
+          items.push_back(rp_tern_item(k, 1'b0, 2 * index, c.tern_len));
+          items.push_back(rp_tern_item(k, 1'b0, 2 * index + 1, c.tern_len));
         end else begin
-          items.push_back(rp_tern_item(k, 1'b1, index));
+          items.push_back(rp_tern_item(k, 1'b1, index, c.tern_len));
         end
       end else begin
-        items.push_back(rp_tern_item(k, 1'b0, index));
+        items.push_back(rp_tern_item(k, 1'b0, index, c.tern_len));
       end
     end
 
@@ -1553,10 +1580,29 @@ function automatic void rp_make_program();
     if (rp_variant[k]) begin
       rp_cfg[k][1] = rp_mutate(k, rp_cfg[k][0], 1'b0);
       rp_stage_items(rp_var, k, rp_cfg[k][1], 1'b1);
+      rp_variant_entries(k);
     end else begin
       rp_cfg[k][1] = rp_stage_zero();
     end
   end
+endfunction
+
+// Entries in the region of a variant bank whose key length differs from the main bank's,
+// built for that length. The planning model gets them too, because both banks share the
+// entries.
+function automatic void rp_variant_entries(int unsigned k);
+  rp_stage_t c;
+  rp_prog_t  items;
+  c = rp_cfg[k][1];
+  if (c.tern_len == rp_cfg[k][0].tern_len) return;
+  if (c.kind != MATCH_TERNARY && c.kind != MATCH_EXACT_TERNARY) return;
+  repeat ($urandom_range(
+      10, 4
+  )) begin
+    items.push_back(rp_tern_item(k, c.tern_len > TERN_HALF_BYTES, rp_tern_index(k, c), c.tern_len));
+  end
+  foreach (items[i]) rp_tables.push_back(items[i]);
+  rp_plan_items(items);
 endfunction
 
 // the flows of the planning model that reach each planned goal, and the goals none reaches
@@ -1815,13 +1861,16 @@ task automatic rp_op_tern();
     0, 1, 2, 3, 4: begin
       pzl_programs_pkg::prog_item_t item;
       bit bank;
+      int unsigned len;
       bank = 1'($urandom);
       if (!rp_bank_prog[k][bank]) bank = !bank;
-      if (rp_chained(k)) begin
-        if (rp_chance(85)) item = rp_tern_item(k, 1'b1, rp_tern_index(k, rp_bank_cfg[k][bank]));
-        else item = rp_tern_item(k, 1'b0, $urandom_range(TERN_ENTRIES - 1, 0));
+      len = rp_bank_cfg[k][bank].tern_len;
+      if (len > TERN_HALF_BYTES) begin
+        if (rp_chance(85))
+          item = rp_tern_item(k, 1'b1, rp_tern_index(k, rp_bank_cfg[k][bank]), len);
+        else item = rp_tern_item(k, 1'b0, $urandom_range(TERN_ENTRIES - 1, 0), len);
       end else begin
-        item = rp_tern_item(k, 1'b0, rp_tern_index(k, rp_bank_cfg[k][bank]));
+        item = rp_tern_item(k, 1'b0, rp_tern_index(k, rp_bank_cfg[k][bank]), len);
       end
       rp_write(k, item.tbl, item.cmd_addr, item.cmd_data, item.words,
                (item.tbl == TBL_TCAM_PAIR) ? "ternary pair commit" : "ternary commit");
@@ -1951,6 +2000,7 @@ task automatic rp_op_flip();
   /*verilator no_inline_task*/
   bit [NUM_STAGES-1:0] mask;
   int unsigned list[$];
+  int unsigned saved_gap;
   mask = '0;
   for (int k = 0; k < NUM_STAGES; k++) begin
     if (rp_flip_back[k]) begin
@@ -1969,7 +2019,13 @@ task automatic rp_op_flip();
     end
   end
   if (mask == '0) mask[$urandom_range(NUM_STAGES-1, 0)] = 1'b1;
+  // Headers wait at the port from the flip's response on, so that the clock of its slot is
+  // one that a header wants.
+  saved_gap = tb.u_src.gap_pct;
+  if (rp_traffic_on) tb.u_src.gap_pct = 0;
   tb.u_drv.flip(mask, 1'b0);
+  repeat (2) @(posedge tb.clk);
+  tb.u_src.gap_pct = saved_gap;
   rp_count("flip");
   for (int k = 0; k < NUM_STAGES; k++) if (mask[k]) list.push_back(k);
   foreach (list[i]) begin
@@ -2004,6 +2060,7 @@ function automatic void rp_shadow_items(ref rp_prog_t p, input int unsigned k, i
   rp_reg(p, k, SREG_MISS_RESOURCE, 32'(c.miss_res), 1'b1);
   rp_reg(p, k, SREG_GW_TABLE, c.gw.table_bits, 1'b1);
   rp_reg(p, k, SREG_TABLE_CTRL, {29'd0, c.kind, c.enable}, 1'b1);
+  rp_reg(p, k, SREG_TERN_KEY, 32'(c.tern_len), 1'b1);
   rp_reg(p, k, SREG_TERN_RANGE, {16'd0, c.tern_count, c.tern_first}, 1'b1);
   for (int m = 0; m < NUM_ACTIONS / 4; m++)
   rp_reg(p, k, SREG_ACTION_MAP + 12'(4 * m), rp_map_word(c, m), 1'b1);
@@ -2123,9 +2180,18 @@ always @(negedge tb.clk) begin
     rp_cov_pkts = tb.u_sb.pkts_in;
     for (int k = 0; k < NUM_STAGES; k++) begin
       match_res_t r;
+      rp_stage_t  c;
       r = tb.u_sb.model.last_match(k);
-      rp_results(r, rp_bank_cfg[k][tb.u_sb.model.last_bank(k)], names);
+      c = rp_bank_cfg[k][tb.u_sb.model.last_bank(k)];
+      rp_results(r, c, names);
       foreach (names[i]) rp_cover(names[i]);
+      // ternary lookups of a bank whose key length the other bank does not share
+      if (r.ran && rp_bank_prog[k][0] && rp_bank_prog[k][1] &&
+          rp_bank_cfg[k][0].tern_len != rp_bank_cfg[k][1].tern_len &&
+          (c.kind == MATCH_TERNARY || (c.kind == MATCH_EXACT_TERNARY && !r.exact_hit)))
+        rp_cover(
+            r.tern_hit ? "ternary hit beside another key length" :
+                     "ternary miss beside another key length");
       if (r.ran) rp_stage_runs[k]++;
     end
   end
@@ -2166,10 +2232,11 @@ task automatic test_random_program();
            rp_types, rp_pentry.size(), rp_parsed.size());
   for (int k = 0; k < NUM_STAGES; k++) begin
     $display(
-        "test: stage %0d enable %0d kind %0d key %0d tern %0d region %0d+%0d gateway %0d next %0d/%0d dependency %0d variant %0d, %0d exact entries, %0d reserved, %0d ternary keys",
+        "test: stage %0d enable %0d kind %0d key %0d tern %0d region %0d+%0d gateway %0d next %0d/%0d dependency %0d variant %0d (kind %0d tern %0d region %0d+%0d), %0d exact entries, %0d reserved, %0d ternary keys",
         k, rp_cfg[k][0].enable, rp_cfg[k][0].kind, rp_cfg[k][0].key_len, rp_cfg[k][0].tern_len,
         rp_cfg[k][0].tern_first, rp_cfg[k][0].tern_count, rp_cfg[k][0].gw.enable,
-        rp_cfg[k][0].hit_next, rp_cfg[k][0].miss_next, rp_dep[k], rp_variant[k],
+        rp_cfg[k][0].hit_next, rp_cfg[k][0].miss_next, rp_dep[k], rp_variant[k], rp_cfg[k][1].kind,
+        rp_cfg[k][1].tern_len, rp_cfg[k][1].tern_first, rp_cfg[k][1].tern_count,
         rp_exact_plan[k].size(), rp_exact_reserve[k].size(), rp_tkeys[k].size());
   end
   start_cycle = tb.cycle;
@@ -2211,6 +2278,8 @@ task automatic test_random_program();
     expect_that(rp_vliw_ops[op] > 0, $sformatf("VLIW operation %0d never programmed", op));
   expect_that(rp_raced * 10 >= rp_ctrl_total * 7, $sformatf(
               "only %0d of %0d control operations met traffic", rp_raced, rp_ctrl_total));
+  expect_that(tb.u_sb.flip_offers > 0,
+              "no flip met a header offered in the clock after its response");
   rp_cov_on = 1'b0;
   ops = "";
   foreach (rp_cov[what]) ops = {ops, $sformatf(" %s %0d,", what, rp_cov[what])};

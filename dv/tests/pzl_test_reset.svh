@@ -791,7 +791,7 @@ task automatic rs_launch_one(input int unsigned kind);
       if (t >= 0) k = t;
       chained = rp_chained(k);
       index = $urandom_range((chained ? TERN_PAIRS : TERN_ENTRIES) - 1, 0);
-      item = rp_tern_item(k, chained, index);
+      item = rp_tern_item(k, chained, index, rp_cfg[k][0].tern_len);
       tb.u_drv.table_write(k, item.tbl, item.cmd_addr, item.cmd_data, item.words);
       rs_target(k, item.tbl, item.cmd_addr);
     end
