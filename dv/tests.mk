@@ -91,6 +91,7 @@ TEST.top_spec_timing := $(TOP_FILES) tb 71 -initreg random:71 +TEST=spec_timing 
 TEST.top_spec_rules := $(TOP_FILES) tb 72 -initreg random:72 +TEST=spec_rules +seed=72
 TEST.top_ternary_flip := $(TOP_FILES) tb 73 -initreg random:73 +TEST=ternary_flip +seed=73
 TEST.top_held_release := $(TOP_FILES) tb 74 -initreg random:74 +TEST=held_release +seed=74
+TEST.top_ternary_edges := $(TOP_FILES) tb 75 -initreg random:75 +TEST=ternary_edges +seed=75
 
 # the formal checkers of dv/sva bound into the whole top, for every test above
 TOP_SVA_FILES := dv/tb/top_sva_tb.f
@@ -107,6 +108,7 @@ TEST.top_random_program_ci := $(subst +max_cycles=3000000,,$(TEST.top_random_pro
 TEST.top_random_program_ci_s3 := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s3)) +rp_packets=250 +max_cycles=200000
 TEST.top_reset_traffic_ci := $(TEST.top_reset_traffic) +rp_packets=200 +short_readback
 TEST.top_parser_rewrite_ci := $(TEST.top_parser_rewrite) +rw_commits=120 +rw_emit_writes=70 +max_cycles=150000
+TEST.top_ternary_flip_ci := $(TEST.top_ternary_flip) +tf_flips=8 +tf_end_packets=100 +max_cycles=45000
 TEST.top_l2l3_ci_sva := $(TOP_SVA_FILES) $(wordlist 2,$(words $(TEST.top_l2l3_ci)),$(TEST.top_l2l3_ci))
 
 # make test: every unit bench, the CI list's top-level tests at one seed and CI length, the target
@@ -119,4 +121,4 @@ CI_TESTS := $(UNIT_TESTS) \
   top_ternary top_gateway top_dep_refused top_salu_distances top_salu_ctrl_race \
   top_counters_meters top_stateful_idle top_random_program_ci_s3 top_reset_traffic_ci \
   top_errors_ci top_parser_rewrite_ci top_err_clear_race top_setting_change top_table_bounds \
-  top_table_meet top_ternary_flip top_l2l3_ci_sva
+  top_table_meet top_ternary_flip_ci top_l2l3_ci_sva

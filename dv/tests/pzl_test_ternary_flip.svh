@@ -377,6 +377,8 @@ task automatic test_ternary_flip();
   longint flip_slots;
   longint stalls;
   longint busy;
+  longint hit_floor;
+  longint miss_floor;
   start(512, 100, 4, 0, 100);
   u_mprog.forget();
   u_prog.load_parser();
@@ -506,14 +508,18 @@ task automatic test_ternary_flip();
               slots,
               stalls
               ));
+  hit_floor  = 1000 * longint'(flips) / 48;
+  miss_floor = 100 * longint'(flips) / 48;
   for (int t = 0; t < 2; t++) begin
     longint others;
     others = tf_pkts[t] - tf_actions[t][TfActTable[t]] - tf_actions[t][TfActMiss[t]];
     expect_that(others == 0, $sformatf(
                 "table %0d: %0d packets with the result of a decoy or of the other table", t, others
                 ));
-    expect_that(tf_actions[t][TfActTable[t]] > 1000 && tf_actions[t][TfActMiss[t]] > 100, $sformatf(
-                "table %0d: too few hits or misses", t));
+    // 1,000 hits and 100 misses over the 48 flips of the full test
+    expect_that(
+        tf_actions[t][TfActTable[t]] > hit_floor && tf_actions[t][TfActMiss[t]] > miss_floor,
+        $sformatf("table %0d: too few hits or misses", t));
     expect_that(
         tf_outside[t] > tf_pkts[t] / 4, $sformatf(
         "table %0d: the region decided only %0d of %0d packets", t, tf_outside[t], tf_pkts[t]));
@@ -524,11 +530,307 @@ task automatic test_ternary_flip();
   finish(accepted);
 endtask
 
+// regions at the edges of the block, each made active by a flip under traffic
+typedef struct packed {
+  int unsigned len;
+  int unsigned first;
+  int unsigned count;
+  int unsigned fill;
+} te_phase_t;
+
+// What a phase writes before its flip. The plan keeps the match-all entries of each phase
+// outside the region still in use, so that no packet finds one inside its region.
+localparam int unsigned TeFillNone = 0;
+localparam int unsigned TeFillRegion = 1;
+
+localparam int unsigned TePhases = 21;
+// verilog_format: off
+localparam te_phase_t TePlan[TePhases] = '{
+    // the last entry alone, then regions of one to three entries and pairs
+    '{13, 255, 1, TeFillRegion},
+    '{13, 40, 1, TeFillRegion},
+    '{13, 40, 2, TeFillRegion},
+    '{13, 40, 3, TeFillRegion},
+    '{36, 70, 1, TeFillRegion},
+    '{36, 70, 2, TeFillRegion},
+    '{36, 70, 3, TeFillRegion},
+    // chained regions that end at pair 127, and two that start at 128 and hold no pair
+    '{36, 127, 1, TeFillRegion},
+    '{36, 125, 3, TeFillRegion},
+    '{36, 128, 1, TeFillNone},
+    '{36, 128, 9, TeFillNone},
+    // one TERN_RANGE, the key length switched between chained and unchained
+    '{13, 100, 3, TeFillRegion},
+    '{36, 100, 3, TeFillRegion},
+    '{20, 100, 3, TeFillNone},
+    '{21, 100, 3, TeFillRegion},
+    '{13, 100, 3, TeFillNone},
+    '{40, 100, 3, TeFillNone},
+    // key lengths above 40 count as 40
+    '{41, 30, 4, TeFillRegion},
+    '{52, 30, 4, TeFillNone},
+    '{63, 126, 2, TeFillRegion},
+    '{63, 127, 1, TeFillNone}
+};
+// verilog_format: on
+
+sel_list_t   te_sel;
+int          te_entry_flow      [TERN_ENTRIES];
+int unsigned te_hot             [           $];
+int          te_bank_phase      [           2];
+bit          te_counting = 1'b0;
+longint      te_model_pkts;
+
+// per phase: packets, hits and region-decided packets in the model, hits outside the region,
+// and at the TM port packets, hits and actions other than the region's and the miss action
+longint      te_pkts            [    TePhases];
+longint      te_hits            [    TePhases];
+longint      te_outside         [    TePhases];
+longint      te_stray           [    TePhases];
+longint      te_tm_pkts         [    TePhases];
+longint      te_tm_hits         [    TePhases];
+longint      te_tm_other        [    TePhases];
+
+function automatic bit te_chained(int unsigned len);
+  return len > TERN_HALF_BYTES;
+endfunction
+
+// entries start to stop - 1 of a phase's region, counted here apart from the model
+function automatic void te_bounds(int unsigned p, output int unsigned start,
+                                  output int unsigned stop);
+  int unsigned total;
+  int unsigned last;
+  total = te_chained(TePlan[p].len) ? TERN_PAIRS : TERN_ENTRIES;
+  if (TePlan[p].count == 0) begin
+    start = 0;
+    stop  = TERN_ENTRIES;
+    return;
+  end
+  last = TePlan[p].first + TePlan[p].count;
+  if (last > total) last = total;
+  if (TePlan[p].first >= last) last = TePlan[p].first;
+  start = te_chained(TePlan[p].len) ? 2 * TePlan[p].first : TePlan[p].first;
+  stop  = te_chained(TePlan[p].len) ? 2 * last : last;
+  if (start > stop) start = stop;
+endfunction
+
+always @(negedge tb.clk) begin
+  if (te_counting && tb.u_sb.pkts_in != te_model_pkts) begin
+    int p;
+    match_res_t r;
+    int unsigned start;
+    int unsigned stop;
+    te_model_pkts = tb.u_sb.pkts_in;
+    p = te_bank_phase[tb.u_sb.model.last_bank(TfStage)];
+    r = tb.u_sb.model.last_match(TfStage);
+    if (p >= 0 && r.ran) begin
+      te_pkts[p]++;
+      if (r.tern_outside) te_outside[p]++;
+      if (r.tern_hit) begin
+        te_hits[p]++;
+        te_bounds(p, start, stop);
+        if (r.tern_index < int'(start) || r.tern_index >= int'(stop)) te_stray[p]++;
+      end
+    end
+  end
+end
+
+always @(posedge tb.clk) begin
+  if (tb.rst_n && tb.tm_valid && te_counting) begin
+    tm_meta_t m;
+    bit [31:0] tag;
+    int p;
+    m   = tm_meta_t'(tb.tm_meta);
+    p   = te_bank_phase[m.bank[TfStage]];
+    tag = '0;
+    void'(u_mprog.observed(tb.tm_hdr, TagFirst + TfStage, tag));
+    if (p >= 0) begin
+      te_tm_pkts[p]++;
+      if (tag[14:12] == TfActTable[0]) te_tm_hits[p]++;
+      else if (tag[14:12] != TfActMiss[0]) te_tm_other[p]++;
+    end
+  end
+end
+
+// a valid entry or pair built around one flow of the pool, hit by that flow's packets
+task automatic te_write_unit(input int unsigned len, input int unsigned unit);
+  /*verilator no_inline_task*/
+  phv_bits_t data;
+  phv_valid_t valid;
+  bit [TERN_KEY_W-1:0] key;
+  int unsigned flow;
+  int unsigned bytes;
+  flow = $urandom_range(TfPool - 1, 0);
+  u_mprog.parsed_phv(tf_pool[flow], data, valid);
+  key   = u_mprog.key_of(data, te_sel, len);
+  bytes = (len > TERN_KEY_BYTES) ? TERN_KEY_BYTES : len;
+  if (!te_chained(len)) begin
+    tern_entry_t e;
+    e.mask  = tf_mask(bytes);
+    e.value = u_mprog.value_for(key[TERN_W-1:0], e.mask);
+    e.act   = tf_act(TfActTable[0], unit, 1'b1);
+    u_mprog.tern_write(TfStage, unit, e);
+    te_entry_flow[unit] = flow;
+  end else begin
+    tern_pair_t pair;
+    pair.lo_mask  = tf_mask(TERN_HALF_BYTES);
+    pair.lo_value = u_mprog.value_for(key[TERN_W-1:0], pair.lo_mask);
+    pair.hi_mask  = tf_mask(bytes - TERN_HALF_BYTES);
+    pair.hi_value = u_mprog.value_for(key[TERN_KEY_W-1:TERN_W], pair.hi_mask);
+    pair.act      = tf_act(TfActTable[0], 2 * unit, 1'b1);
+    u_mprog.tern_pair_write(TfStage, unit, pair);
+    te_entry_flow[2*unit]   = flow;
+    te_entry_flow[2*unit+1] = flow;
+  end
+endtask
+
+// the shadow bank and the entries of one phase
+task automatic te_prepare(input int unsigned p);
+  /*verilator no_inline_task*/
+  int unsigned total;
+  int unsigned last;
+  total = te_chained(TePlan[p].len) ? TERN_PAIRS : TERN_ENTRIES;
+  u_mprog.stage_setup(TfStage, 1'b1, MATCH_TERNARY, TfHitNext[0], TfMissNext[0], TfActMiss[0],
+                      TfMissRow[0], 7000);
+  u_mprog.tern_select(TfStage, te_sel, TePlan[p].len);
+  u_mprog.stage_put(TfStage, SREG_TERN_RANGE, tf_range_word(TePlan[p].first, TePlan[p].count));
+  tb.u_drv.rd_model(tb.u_drv.stage_addr(TfStage, SREG_TERN_RANGE));
+  case (TePlan[p].fill)
+    TeFillRegion: begin
+      last = TePlan[p].first + TePlan[p].count - 1;
+      if (last >= total) last = total - 1;
+      for (int unsigned u = TePlan[p].first; u <= last; u++) te_write_unit(TePlan[p].len, u);
+      // catch-alls next to the region, which only a region one unit off lets hit
+      if (TePlan[p].first > 0) tf_write_catch_all(te_chained(TePlan[p].len), TePlan[p].first - 1);
+      if (last + 1 < total) tf_write_catch_all(te_chained(TePlan[p].len), last + 1);
+    end
+    default: ;
+  endcase
+endtask
+
+// flows whose entries lie in the region of a phase
+function automatic void te_hot_flows(int unsigned p);
+  int unsigned start;
+  int unsigned stop;
+  te_bounds(p, start, stop);
+  te_hot.delete();
+  for (int unsigned i = start; i < stop; i++) if (te_entry_flow[i] >= 0) te_hot.push_back(i);
+endfunction
+
+function automatic pkt_desc_t te_packet_desc();
+  if (te_hot.size() != 0 && $urandom_range(1, 0) == 0)
+    return tf_pool[te_entry_flow[te_hot[$urandom_range(te_hot.size()-1, 0)]]];
+  return tf_packet_desc();
+endfunction
+
+task automatic te_feed();
+  /*verilator no_inline_task*/
+  while (tf_feeding) begin
+    if (tb.u_src.send_q.size() < TfFeed) send(flow_packet(te_packet_desc()));
+    else @(posedge tb.clk);
+  end
+endtask
+
+task automatic test_ternary_edges();
+  /*verilator no_inline_task*/
+  int unsigned per_phase = length_arg("te_packets", 150);
+  start(512, 100, 4, 0, 100);
+  u_mprog.forget();
+  u_prog.load_parser();
+  begin
+    int unsigned conts[$];
+    for (int k = 0; k < NUM_STAGES; k++) conts.push_back(TagFirst + k);
+    u_mprog.load_observe(conts);
+  end
+  tf_pool.delete();
+  for (int i = 0; i < TfPool; i++) tf_pool.push_back(u_mprog.plain_flow());
+  tf_program();
+  te_sel = {tf_sel[1], u_mprog.bytes_of_list('{ch(10), ch(6)})};
+  foreach (te_entry_flow[i]) te_entry_flow[i] = -1;
+  te_hot.delete();
+  enable_ingress(1'b0, 0);
+  begin
+    bit [1:0] deps[NUM_STAGES];
+    foreach (deps[k]) deps[k] = 2'd0;
+    void'(use_latency(deps, 1'b0));
+  end
+  for (int p = 0; p < TePhases; p++) begin
+    te_pkts[p] = 0;
+    te_hits[p] = 0;
+    te_outside[p] = 0;
+    te_stray[p] = 0;
+    te_tm_pkts[p] = 0;
+    te_tm_hits[p] = 0;
+    te_tm_other[p] = 0;
+  end
+  te_bank_phase[0] = -1;
+  te_bank_phase[1] = -1;
+  te_model_pkts = tb.u_sb.pkts_in;
+  te_counting = 1'b1;
+  tf_feeding = 1'b1;
+  fork
+    te_feed();
+    begin
+      for (int p = 0; p < TePhases; p++) begin
+        bit shadow;
+        longint wait_start;
+        te_prepare(p);
+        // packets of the bank's last phase have left before the bank takes the new one
+        repeat (2 * LatShallow) @(posedge tb.clk);
+        shadow = !tb.u_drv.bank_active(TfStage);
+        te_bank_phase[shadow] = p;
+        tb.u_drv.flip(TfMask);
+        te_hot_flows(p);
+        wait_start = tb.cycle;
+        while (te_pkts[p] < per_phase && tb.cycle - wait_start < 20 * per_phase) @(posedge tb.clk);
+        expect_that(tb.u_src.send_q.size() != 0, "traffic ran dry during the phases");
+      end
+      tf_feeding = 1'b0;
+    end
+  join
+  drain();
+  te_counting = 1'b0;
+
+  for (int p = 0; p < TePhases; p++) begin
+    int unsigned start;
+    int unsigned stop;
+    bit empty;
+    te_bounds(p, start, stop);
+    empty = start == stop;
+    $display(
+        "test: key %0d first %0d count %0d, %0d entries from %0d: %0d packets, %0d hits, %0d decided by the region, TM %0d packets, %0d hits, %0d other actions",
+        TePlan[p].len, TePlan[p].first, TePlan[p].count, stop - start, start, te_pkts[p],
+        te_hits[p], te_outside[p], te_tm_pkts[p], te_tm_hits[p], te_tm_other[p]);
+    expect_that(te_pkts[p] >= per_phase, $sformatf(
+                "phase %0d: %0d packets, %0d planned", p, te_pkts[p], per_phase));
+    expect_that(te_stray[p] == 0, $sformatf(
+                "phase %0d: the model hit %0d times outside the region", p, te_stray[p]));
+    expect_that(te_outside[p] > 0, $sformatf("phase %0d: the region decided no packet", p));
+    expect_that(te_tm_other[p] == 0, $sformatf(
+                "phase %0d: %0d packets with an action from outside the region", p, te_tm_other[p]
+                ));
+    if (empty) begin
+      expect_that(te_hits[p] == 0 && te_tm_hits[p] == 0, $sformatf(
+                  "phase %0d: %0d hits in the model and %0d at the TM in an empty region",
+                  p,
+                  te_hits[p],
+                  te_tm_hits[p]
+                  ));
+    end else begin
+      expect_that(te_hits[p] > 0 && te_tm_hits[p] > 0, $sformatf(
+                  "phase %0d: no hit in the region", p));
+    end
+  end
+  $display("test: %0d clocks", tb.cycle);
+  finish(TePhases * per_phase);
+endtask
+
 task automatic dispatch_ternary_flip(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "ternary_flip": test_ternary_flip();
+    "ternary_edges": test_ternary_edges();
     default: found = 1'b0;
   endcase
 endtask
