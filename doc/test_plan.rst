@@ -16,13 +16,26 @@ Top-level testbench
 
 The header source, traffic manager, AXI4-Lite master and digest sink are bus
 models with tasks. A monitor on the stream that enters the parser gives the
-order in which control slots, flip markers and headers reach the pipeline, and
-the model is stepped in that order. Header contents come from the header
-source's own record. The scoreboard checks each packet's edited header, length
-and metadata field by field, exactly once and in order, and measures its
+order in which control slots and headers reach the pipeline, and the model is
+stepped in that order. Header contents come from the header source's own
+record. The scoreboard checks each packet's edited header, length and
+metadata field by field, exactly once and in order, and measures its
 latency. Digest records must form an in-order subsequence of the model's
 records, and ``SENT``, ``DROP_TOKEN`` and ``DROP_FULL`` must add up to the
 model's count. Programs are loaded through AXI4-Lite only.
+
+Flips are placed from the ports alone. A monitor on the AXI4-Lite write
+channels follows ``CMD_ADDR`` and every ``CMD`` write answered OKAY, and takes
+a flip's mask and its clock *B*, the first clock of its response. By the
+specification the flip slot enters in *B* + 1, or later behind re-entries,
+and no header is accepted between *B* and that slot, so the flip goes into
+the model after every header accepted up to clock *B* and before every header
+accepted after it. Among control slots it keeps its place in the order of the
+commands. A flip marker at the parser input only counts: it must belong to a
+command that was a flip, no slot may belong to a command not yet answered,
+and a header accepted in *B* + 1 fails the test. At the end every flip issued
+must have reached the model, and their number must equal the flip markers
+seen.
 
 .. list-table::
    :header-rows: 1
@@ -86,7 +99,29 @@ model's count. Programs are loaded through AXI4-Lite only.
        the model, and the header port not ready only in the clocks of
        control slots; ``TERN_RANGE`` and ``clipped`` read back after every
        write and flip; a count of 0 in each bank and a chained region that
-       starts past the last pair at the end
+       starts past the last pair at the end; the hit and miss counts that
+       each table must reach scale with the number of flips
+   * - ``top_ternary_edges``
+     - the program of ``top_ternary_flip`` with a header offered every clock
+       through 21 phases. Each phase sets up the shadow bank of the ternary
+       stage and, unless an earlier phase left entries of the same chaining
+       there, fills its region with entries built on flows of the pool and
+       places match-all entries just outside it. A flip then makes the bank
+       active. The regions are an unchained region at entry 255 of count 1,
+       unchained and chained regions of 1, 2 and 3 units, chained regions
+       of pair 127 alone and of pairs 125 to 127, chained regions that start
+       at 128 (count 1 and 9), one ``TERN_RANGE`` (first 100, count 3) under
+       key lengths 13, 36, 20, 21, 13 and 40 in turn, and key lengths 41, 52
+       and 63 under regions. No match-all entry is written into a region in
+       use.
+       Half the packets are flows whose entries lie in the phase's region.
+       Every packet is checked against the model. Each phase must see 150
+       packets in the stage, a packet that the region decided, and no hit
+       of the model outside the region as the test counts it. A region with
+       units must give hits in the model and the region's action at the TM
+       port, and an empty region neither. At the TM port no packet may carry
+       an action other than the region's and the miss action. ``TERN_RANGE``
+       is read back after each setup
    * - ``top_gateway``
      - every comparison kind with masks, constants, containers and valid
        bits, all four outcomes, skips that would have written containers and
@@ -398,10 +433,11 @@ random, with the gateway table always first.
    * - sixth
      - a second gateway on a table of random kind
 
-These tables stay enabled with the same kind in the other bank, and the
-gateway table keeps its gateway there. Only parsed values reach the first
-table, so a flow selects the same gateway row under traffic, apart from
-comparisons 1 to 3, which may read values that change from packet to packet.
+These tables stay enabled with the same kind, ternary key length and region
+in the other bank, and the gateway table keeps its gateway there. Only parsed
+values reach the first table, so a flow selects the same gateway row under
+traffic, apart from comparisons 1 to 3, which may read values that change
+from packet to packet.
 
 After planning, each of the 24 flows is run through the planning model and its
 results are named as the end-of-test check names them. A program in which no
@@ -441,9 +477,20 @@ it, a region cut at the end or, for a chained table that holds no goal, a
 region wholly past the last pair. 55 % of the entries are placed inside the
 region. The other bank of a flipping stage gets a region of its own, often
 the part just past the first one, flips sometimes rewrite the shadow region,
-and entry writes under traffic aim at either bank's region. The two banks of
-a stage keep the same key length, so a flip between a chained and an
-unchained region is left to ``top_ternary_flip``.
+and entry writes under traffic aim at either bank's region. Outside the goal
+tables, 70 % of the other banks and 20 % of the shadow rewrites of a flip
+draw another ternary key length, unchained against chained, or 41 to 63
+bytes in 15 % of the draws. Such a bank gets 4 to 10 entries of its own
+length in its region, which the planning model also holds, and entry writes
+under traffic take the length of the bank whose region they aim at. Entries
+are built from keys of all 40 bytes, cut to the length of their bank. The
+stage results line counts the ternary hits and misses of a bank whose key
+length the other bank does not share, and no minimum is set for them.
+
+A flip is issued with the header source's gaps turned off for its command,
+so that headers wait in the clock after its response. The run fails when no
+flip met a header offered in that clock, because a flip slot entering in the
+wrong clock is seen only through such a header.
 
 The planning model runs the settings of the first phase (first table, parse
 depth and dependencies), and the second phase draws new ones. It sees neither
@@ -472,7 +519,8 @@ change to the RTL of a stage or the parser.
 ``top_write_order``, ``top_control_status``, ``top_ring_free_order``,
 ``top_digest_drops``, ``top_digest_head``, ``top_reentry``,
 ``top_reentry_clear``, ``top_clear_lost``, ``top_spec_timing``,
-``top_spec_rules`` and ``top_held_release`` are in the full list only. Each takes 55 to 140 s of processor time, of which the
+``top_spec_rules``, ``top_held_release`` and ``top_ternary_edges`` are in the
+full list only. Each takes 55 to 151 s of processor time, of which the
 initialization alone is about 55 s, so they are kept out of the CI list.
 
 A CI-length variant is the same test and seed with less traffic or fewer
@@ -533,6 +581,13 @@ of ``make run-one``.
        writes), ``top_parser_rewrite_s2``
      - ``top_parser_rewrite_ci`` (at least 300 commits and 105 emit writes)
      - the same checks over fewer rewrites
+   * - ``top_ternary_flip`` (48 flips, 300 packets in each last phase)
+     - ``top_ternary_flip_ci`` (8 flips, 100 packets in each last phase)
+     - every kind of check of the full test over a sixth of the flips. Each
+       table still moves to its clipped region and back once, and flips
+       without a move still rewrite six units of the shadow region. The
+       initialization and the program load are the same in both. The
+       variant runs 23,223 clocks instead of 41,279
    * - ``top_salu_distances_s2``, ``top_reset_2state``
      - ``top_salu_distances``, ``top_reset``
      - second seed; the two-state copy of ``top_reset`` starts from a
