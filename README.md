@@ -252,9 +252,10 @@ Checks that are partial:
   benches and, in the CI list, in `top_l2l3_ci_sva`; every other top-level
   test carries them only in `make regress`.
 - `TERN_RANGE.clipped` is checked at the top level only by the directed
-  reads of `top_ternary_flip`. A probe of faults applied to copies of the
-  region lines found that `top_random_program_s1` misses a clipped bit taken
-  from the active bank or one unit off at the end, which that directed list
+  reads of `top_ternary_flip` and, in the full list, of `top_ternary_edges`.
+  A probe of faults applied to copies of the region lines found that
+  `top_random_program_s1` misses a clipped bit taken from the active bank or
+  one unit off at the end, which the directed list of `top_ternary_flip`
   kills. Two probe faults survived every test and are equivalent in
   behaviour: the reset value of the region mask register, which is reloaded
   in every clock before any lookup can use it, and a mask taken from the
@@ -311,19 +312,19 @@ Weaknesses and limits:
   assertion states that a packet's banked settings stay unchanged while it
   is in the stage; the scoreboards of `top_ternary_flip` and the random
   program are what would see a breach.
-- The scoreboard applies flips in the order it sees them at the parser's
-  input inside the block, so a flip slot placed in the wrong clock relative
-  to headers would be copied by the model in `top_ternary_flip` and the
-  random program. Only `top_spec_timing` and `top_held_release` check a
-  packet's bank against the clock of the flip at the ports, and they use no
-  ternary region. With its number of rewrites set to 0 (the default is 6),
-  one `TERN_RANGE` read of `top_ternary_flip` can fall while a flip is
+- The scoreboard places a flip among the headers by the clock of its `CMD`
+  write response at the ports, but still takes the order of headers and
+  other control slots from the parser's input inside the block. A flip slot
+  in the wrong clock shows only where a header is accepted next to it, which
+  `top_ternary_flip` gives every flip and the random program requires of at
+  least one flip a run. With its number of rewrites set to 0 (the default is
+  6), one `TERN_RANGE` read of `top_ternary_flip` can fall while a flip is
   pending, where the specification allows either shadow bank.
-- At the top level no test drives traffic through an unchained region at
-  entry 255 of count 1, a region of 1 to 3 units, a chained region ending at
-  pair 127 or starting at exactly 128, a key length switched between chained
-  and unchained under one `TERN_RANGE`, or a key length of 41 to 63 under a
-  region. The ternary unit bench drives these regions at the block's ports.
+- The region edges (an unchained region at entry 255 of count 1, regions of
+  1 to 3 units, chained regions ending at pair 127 or starting at 128, a key
+  length switched between chained and unchained under one `TERN_RANGE`, key
+  lengths of 41 to 63 under a region) carry traffic at the top level only in
+  `top_ternary_edges`, which is in the full list only.
 - The ternary block's region select (a multiplexer on the lookup's bank for
   each of the 256 entries and an AND into the match vector) sits in the
   encoder's first clock. It is synthesized at full size but laid out only at
