@@ -478,9 +478,9 @@ region wholly past the last pair. 55 % of the entries are placed inside the
 region. The other bank of a flipping stage gets a region of its own, often
 the part just past the first one, flips sometimes rewrite the shadow region,
 and entry writes under traffic aim at either bank's region. Outside the goal
-tables, 70 % of the other banks and 20 % of the shadow rewrites of a flip
-draw another ternary key length, unchained against chained, or 41 to 63
-bytes in 15 % of the draws. Such a bank gets 4 to 10 entries of its own
+tables, every other bank and 20 % of the shadow rewrites of a flip draw
+another ternary key length, unchained against chained, or 41 to 63 bytes in
+15 % of the draws. Such a bank gets 4 to 10 entries of its own
 length in its region, which the planning model also holds, and entry writes
 under traffic take the length of the bank whose region they aim at. Entries
 are built from keys of all 40 bytes, cut to the length of their bank. The

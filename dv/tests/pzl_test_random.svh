@@ -741,7 +741,7 @@ function automatic bit [5:0] rp_tern_len_other(bit [5:0] len);
 endfunction
 
 // the other bank of a stage: same hash and key selects, other paths, actions, stateful
-// programs and often another ternary key length
+// programs and another ternary key length
 function automatic rp_stage_t rp_mutate(int unsigned k, rp_stage_t c, bit light);
   int unsigned changes;
   rp_stage_t   kept;
@@ -780,7 +780,7 @@ function automatic rp_stage_t rp_mutate(int unsigned k, rp_stage_t c, bit light)
       end
     endcase
   end
-  new_len = rp_chance(light ? 20 : 70);
+  new_len = light ? rp_chance(20) : 1'b1;
   if (new_len) c.tern_len = rp_tern_len_other(c.tern_len);
   if (new_len || rp_chance(light ? 20 : 60)) rp_region_other(c, kept);
 
