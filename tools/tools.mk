@@ -24,9 +24,9 @@ SIM_RUN = $(SIM_TOOL) sim --timescale 1ns/1ps --threads $(SIM_THREADS) --build-t
 GATE_SIM_RUN = $(SIM_TOOL) sim --timescale 1ns/1ps --threads 1 --build-threads 1 -nospecify $(5) \
   -f $(1) -work gate -f $(2) --top $(3) --seed $(4)
 
-# elaboration check of the synthesis build
-ELAB_RUN = $(SYNTH_TOOL) lint --top $(TOP) --rules chip --no-latches -D PZL_RAM_MACROS \
-  $(foreach f,$(MACRO_MODELS),--ours $(f)) $(foreach m,$(MACRO_NAMES),--blackbox $(m)) -f $(TOP_F)
+# elaboration check of the synthesis build: top, file list
+ELAB_RUN = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches -D PZL_RAM_MACROS \
+  $(foreach f,$(MACRO_MODELS),--ours $(f)) $(foreach m,$(MACRO_NAMES),--blackbox $(m)) -f $(2)
 
 # synthesis at the slow corner, macro libraries last because the first library sets the time unit
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
