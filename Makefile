@@ -4,8 +4,12 @@ SHELL := bash
 
 NPROC ?= $(shell nproc)
 BUILD ?= build
+# the ingress block and the egress block, each with a file list rtl/TOP.f
 TOP ?= pzl_top
+TOPS := pzl_top pzl_egress_top
 TOP_F := rtl/pzl_top.f
+top_f = rtl/$(1).f
+top_files = $(shell grep -Ev '^(//|$$)' $(call top_f,$(1)))
 SDC := syn/pzl.sdc
 # wall-clock limit of one test in make test and make regress; a hang is caught by the
 # cycle watchdog of each test
@@ -28,17 +32,19 @@ test_top = $(word 2,$(TEST.$(1)))
 test_seed = $(word 3,$(TEST.$(1)))
 test_extra = $(wordlist 4,$(words $(TEST.$(1))),$(TEST.$(1)))
 
-VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt
-SLANG_LINT = slang -q --error-limit 0 --top $(TOP)
+VERILATOR_LINT = verilator --lint-only -Wall --top-module $(1) rtl/lint_waivers.vlt
+SLANG_LINT = slang -q --error-limit 0 --top $(1)
 MACRO_BUILD = +define+PZL_RAM_MACROS -f rtl/mem/macro_models.f
 
-LINT_JOBS := lint-verilator-sim lint-verilator-macro lint-slang-sim lint-slang-macro
+LINT_KINDS := verilator-sim verilator-macro slang-sim slang-macro
+LINT_JOBS := $(foreach top,$(TOPS),$(LINT_KINDS:%=lint-%-$(top)))
+ELAB_JOBS := $(TOPS:%=elab-%)
 
-.PHONY: help lint $(LINT_JOBS) elab test regress test-cost run-one synth boundary-timing pnr gate gate-top mutants coverage formal clean
+.PHONY: help lint $(LINT_JOBS) elab $(ELAB_JOBS) test regress test-cost run-one synth boundary-timing pnr gate gate-top mutants coverage formal clean
 
 help:
-	@echo "make lint       lint both builds (simulation and macro) of $(TOP_F)"
-	@echo "make elab       elaboration check: no latches, loops, undriven or multiply driven nets"
+	@echo "make lint       lint both builds (simulation and macro) of $(TOPS)"
+	@echo "make elab       elaboration check of $(TOPS): no latches, loops, undriven or multiply driven nets"
 	@echo "make test       the tests of CI_TESTS in dv/tests.mk in the simulator"
 	@echo "make regress    every test of dv/tests.mk: every seed, full lengths, formal checkers bound"
 	@echo "make run-one T=name   one test"
@@ -58,21 +64,27 @@ help:
 lint:
 	@$(MAKE) --no-print-directory -j$(NPROC) $(LINT_JOBS)
 
-lint-verilator-sim:
-	$(VERILATOR_LINT) -f $(TOP_F)
+define lint_rules
+lint-verilator-sim-$(1):
+	$$(call VERILATOR_LINT,$(1)) -f $$(call top_f,$(1))
 
-lint-verilator-macro:
-	$(VERILATOR_LINT) $(MACRO_BUILD) -f $(TOP_F)
+lint-verilator-macro-$(1):
+	$$(call VERILATOR_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
 
-lint-slang-sim:
-	$(SLANG_LINT) -f $(TOP_F)
+lint-slang-sim-$(1):
+	$$(call SLANG_LINT,$(1)) -f $$(call top_f,$(1))
 
-lint-slang-macro:
-	$(SLANG_LINT) $(MACRO_BUILD) -f $(TOP_F)
+lint-slang-macro-$(1):
+	$$(call SLANG_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
 
-elab:
-	@mkdir -p $(BUILD)/elab
-	$(ELAB_RUN) 2>&1 | tee $(BUILD)/elab/elab.log
+elab-$(1):
+	@mkdir -p $$(BUILD)/elab
+	$$(call ELAB_RUN,$(1),$$(call top_f,$(1))) 2>&1 | tee $$(BUILD)/elab/$(1).log
+endef
+
+$(foreach top,$(TOPS),$(eval $(call lint_rules,$(top))))
+
+elab: $(ELAB_JOBS)
 
 # tests
 
