@@ -41,13 +41,14 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
 # threads below the core count, leaving room for the simulations alongside
 SYNTH_THREADS ?= 6
 
-# unit name, top, black boxes, output folder, parameter settings (NAME=VALUE); the script
-# writes the netlist, the cell counts and the estimate behind the slack note
-SYNTH_RUN = $(SYNTH_TOOL) $(TOOLS_DIR)synth.tcl $(2) $(4) $(SDC) $(SYNTH_THREADS) $(TOP_F) \
+# unit name, top, black boxes, output folder, parameter settings (NAME=VALUE), file list
+# (TOP_F where none is given); the script writes the netlist, the cell counts and the
+# estimate behind the slack note
+SYNTH_RUN = $(SYNTH_TOOL) $(TOOLS_DIR)synth.tcl $(2) $(4) $(SDC) $(SYNTH_THREADS) $(or $(6),$(TOP_F)) \
   "$(strip $(5))" "$(strip $(3))" $(SYNTH_LIBS)
 
 SYNTH_REF = $(SYNTH_TOOL) ref --top $(2) $(foreach g,$(5),-G $(g)) $(foreach l,$(SYNTH_LIBS),--lib $(l)) -D PZL_RAM_MACROS --boxes-by-parameters \
-  $(foreach b,$(3),--blackbox $(b)) --findings $(4)/ref_findings.txt -o $(4)/out/ref.v -f $(TOP_F)
+  $(foreach b,$(3),--blackbox $(b)) --findings $(4)/ref_findings.txt -o $(4)/out/ref.v -f $(or $(6),$(TOP_F))
 
 # equivalence of the netlist with the rtl, run in the unit's folder
 comma := ,
