@@ -9,7 +9,7 @@ TOP ?= pzl_top
 TOPS := pzl_top pzl_egress_top
 TOP_F := rtl/pzl_top.f
 top_f = rtl/$(1).f
-top_files = $(shell grep -Ev '^(//|$$)' $(call top_f,$(1)))
+list_files = $(shell grep -Ev '^(//|$$)' $(1))
 SDC := syn/pzl.sdc
 # wall-clock limit of one test in make test and make regress; a hang is caught by the
 # cycle watchdog of each test
@@ -18,7 +18,7 @@ REGRESS_TIMEOUT ?= 7200
 TIMER ?= /usr/bin/time
 MACRO_MODELS := $(shell grep -v '^//' rtl/mem/macro_models.f)
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
-RTL_FILES := $(shell grep -Ev '^(//|$$)' $(TOP_F))
+RTL_FILES := $(call list_files,$(TOP_F))
 
 # units synthesized on their own, then the rest of the top around them
 SYNTH_UNITS := pzl_stage pzl_parser_engine pzl_parser_config
@@ -154,18 +154,18 @@ include dv/verilator.mk
 
 # synthesis and equivalence, per unit and for the rest of the top
 
-# One unit at a time, whatever -j says, because synthesis of the top or the stage
-# takes 8 to 11 GB and their equivalence checks 11 GB or more. The stage runs last.
-SYNTH_ORDER := pzl_parser_engine pzl_parser_config $(TOP) pzl_stage pzl_stage_first
+# One unit at a time, whatever -j says, because synthesis of a top or the stage
+# takes 8 to 11 GB and their equivalence checks 10 to 17 GB. The stage runs last.
+SYNTH_ORDER := pzl_parser_engine pzl_parser_config $(TOPS) pzl_stage pzl_stage_first
 
 synth: $(foreach unit,$(SYNTH_ORDER),.WAIT $(BUILD)/synth/$(unit)/equiv.done)
 
-# unit, black boxes
+# unit, black boxes, file list
 define synth_rules
-$(BUILD)/synth/$(1)/out/$(1).v: $(RTL_FILES) $(SDC) | synth-inputs
+$(BUILD)/synth/$(1)/out/$(1).v: $$(call list_files,$(3)) $(SDC) | synth-inputs
 	@mkdir -p $$(@D)
-	$$(call SYNTH_REF,$(1),$(1),$(2),$(BUILD)/synth/$(1))
-	$$(call SYNTH_RUN,$(1),$(1),$(2),$(BUILD)/synth/$(1)) 2>&1 | tee $(BUILD)/synth/$(1)/synth.log
+	$$(call SYNTH_REF,$(1),$(1),$(2),$(BUILD)/synth/$(1),,$(3))
+	$$(call SYNTH_RUN,$(1),$(1),$(2),$(BUILD)/synth/$(1),,$(3)) 2>&1 | tee $(BUILD)/synth/$(1)/synth.log
 
 $(BUILD)/synth/$(1)/equiv.done: $(BUILD)/synth/$(1)/out/$(1).v
 	$$(call EQUIV_JOB,$(1),$(1),$(2),$(BUILD)/synth/$(1))
@@ -173,12 +173,13 @@ $(BUILD)/synth/$(1)/equiv.done: $(BUILD)/synth/$(1)/out/$(1).v
 	touch $$@
 endef
 
-$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_rules,$(unit),)))
-$(eval $(call synth_rules,$(TOP),$(SYNTH_UNITS)))
+# the rest of each top, around the units as black boxes
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_rules,$(unit),,$(TOP_F))))
+$(foreach top,$(TOPS),$(eval $(call synth_rules,$(top),$(SYNTH_UNITS),$(call top_f,$(top)))))
 
 # one module alone, such as a stateful unit
-UNIT_ALONE := $(filter-out $(SYNTH_UNITS) $(TOP),$(U))
-$(foreach unit,$(UNIT_ALONE),$(eval $(call synth_rules,$(unit),)))
+UNIT_ALONE := $(filter-out $(SYNTH_UNITS) $(TOPS),$(U))
+$(foreach unit,$(UNIT_ALONE),$(eval $(call synth_rules,$(unit),,$(TOP_F))))
 
 .PHONY: synth-unit
 synth-unit:
@@ -229,7 +230,7 @@ $(eval $(call boundary_rule,$(STAGE1_NETLIST),$(STAGE1_NETLIST),$(BOUNDARY)/s1_s
 .PHONY: synth-inputs
 synth-inputs:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set, the ASAP7 libraries are not found"; exit 1; }
-	@for f in $(SYNTH_LIBS) $(SDC) $$(grep -Ev '^(//|$$)' $(TOP_F)); do \
+	@for f in $(SYNTH_LIBS) $(SDC) $(foreach top,$(TOPS),$(call list_files,$(call top_f,$(top)))); do \
 	  test -f $$f || { echo "synth: missing input $$f"; exit 1; }; done
 
 # layout, unit by unit, each from its own netlist at the sizes of syn/units
