@@ -57,6 +57,7 @@ help:
 	@echo "make pnr-UNIT   layout of one unit"
 	@echo "make gate       unit benches on the routed netlists of the units laid out"
 	@echo "make gate-top   $(GATE_TOP_TEST) with one stage's netlist (GATE_STAGE, GATE_NETLIST, GATE_BUILT)"
+	@echo "make gate-top GATE_TOP=pzl_egress_top   an egress test with the egress admission's netlist"
 	@echo "make formal     SymbiYosys jobs in formal/"
 	@echo "make mutants    mutation run over the mutant table in dv/mutants"
 	@echo "make clean      remove $(BUILD)/"
@@ -237,6 +238,8 @@ synth-inputs:
 
 PNR_UNITS := $(basename $(notdir $(wildcard syn/units/*.mk)))
 pnr_params = $(shell sed -n 's/^PZL_PARAMS *= *//p' syn/units/$(1).mk)
+# the RTL module of a unit, which is the unit's own name unless its file gives another
+pnr_module = $(or $(shell sed -n 's/^PZL_MODULE *= *//p' syn/units/$(1).mk),$(1))
 PNR_FLOW_OUT = flow/results/asap7/$(1)/base/6_final.v
 
 pnr: $(foreach unit,$(PNR_UNITS),.WAIT $(BUILD)/pnr/$(unit)/equiv.done)
@@ -249,7 +252,8 @@ pnr-$(1): $(BUILD)/pnr/$(1)/equiv.done
 
 $(BUILD)/pnr/$(1)/synth/out/$(1).v: $(RTL_FILES) $(SDC) syn/units/$(1).mk | synth-inputs
 	@mkdir -p $$(@D)
-	$$(call SYNTH_RUN,$(1),$(1),,$(BUILD)/pnr/$(1)/synth,$(call pnr_params,$(1))) 2>&1 | tee $(BUILD)/pnr/$(1)/synth/synth.log
+	$$(call SYNTH_RUN,$(1),$(2),,$(BUILD)/pnr/$(1)/synth,$(call pnr_params,$(1))) 2>&1 | tee $(BUILD)/pnr/$(1)/synth/synth.log
+	$$(call rename_module,$(2),$(1),$(BUILD)/pnr/$(1)/synth/out)
 
 $(BUILD)/pnr/$(1)/$(call PNR_FLOW_OUT,$(1)): $(BUILD)/pnr/$(1)/synth/out/$(1).v syn/config.mk syn/units/$(1).mk syn/pnr_final.tcl syn/pnr_hold.tcl \
   syn/pnr_macros.tcl syn/pnr_route.tcl syn/pnr_grt.tcl
@@ -262,15 +266,23 @@ $(BUILD)/pnr/$(1)/$(call PNR_FLOW_OUT,$(1)): $(BUILD)/pnr/$(1)/synth/out/$(1).v 
 $(BUILD)/pnr/$(1)/equiv.done: $(BUILD)/pnr/$(1)/$(call PNR_FLOW_OUT,$(1))
 	rm -rf $(BUILD)/pnr/$(1)/equiv $$@
 	@mkdir -p $(BUILD)/pnr/$(1)/equiv/out
-	$$(call SYNTH_REF,$(1),$(1),,$(BUILD)/pnr/$(1)/equiv,$(call pnr_params,$(1)))
+	$$(call SYNTH_REF,$(1),$(2),,$(BUILD)/pnr/$(1)/equiv,$(call pnr_params,$(1)))
 	cp $$< $(BUILD)/pnr/$(1)/equiv/out/$(1).v
+	$$(call rename_module,$(1),$(2),$(BUILD)/pnr/$(1)/equiv/out)
 	cp -r $(BUILD)/pnr/$(1)/synth/out/stages $(BUILD)/pnr/$(1)/equiv/out/stages
-	$$(call EQUIV_JOB,$(1),$(1),,$(BUILD)/pnr/$(1)/equiv)
-	$$(call EQUIV_RUN,$(1),$(1),,$(BUILD)/pnr/$(1)/equiv)
+	$$(call EQUIV_JOB,$(1),$(2),,$(BUILD)/pnr/$(1)/equiv)
+	$$(call EQUIV_RUN,$(1),$(2),,$(BUILD)/pnr/$(1)/equiv)
 	touch $$@
 endef
 
-$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
+# A unit built from another module under a name of its own, so that its layout can sit
+# beside that module's in one library, takes the name in its netlist after synthesis.
+# A copy of the routed netlist gets the module's name back for the proof, whose reference
+# names the module. Old name, new name, folder of OLD.v and NEW.v.
+rename_module = $(if $(filter-out $(1),$(2)),test "$$(grep -c '^module ' $(3)/$(1).v)" -eq 1 && \
+  sed -E 's/^module $(1)\b/module $(2)/' $(3)/$(1).v > $(3)/$(2).v && grep -qE '^module $(2)\b' $(3)/$(2).v,true)
+
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit),$(call pnr_module,$(unit)))))
 
 # gate level: each routed unit under its own unit bench, from unknown register values,
 # with the kit's cell models and no timing, and the control unit's reset bench
@@ -278,10 +290,11 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
 # unit and the test of dv/tests.mk whose bench, seed and arguments it takes
 GATE_TESTS := pzl_csr:csr pzl_ingress:ingress pzl_gateway:gateway pzl_meter:meter \
   pzl_salu:salu pzl_exact:exact pzl_counter:counter pzl_parser_config:parser pzl_deparser:deparser \
-  pzl_vliw:vliw pzl_digest:digest pzl_parser_engine:parser pzl_ternary:ternary
+  pzl_vliw:vliw pzl_digest:digest pzl_parser_engine:parser pzl_ternary:ternary \
+  pzl_ingress_egress:ingress_egress
 GATE_UNITS := $(foreach t,$(GATE_TESTS),$(firstword $(subst :, ,$(t))))
 gate_test = $(lastword $(subst :, ,$(filter $(1):%,$(GATE_TESTS))))
-# a unit laid out at reduced sizes runs its bench at the same sizes
+# a unit laid out at reduced sizes or another direction runs its bench at the same settings
 gate_sizes = $(addprefix -G,$(call pnr_params,$(1)))
 # The parser's first engine is built without the extraction step, but its contexts carry no
 # extraction (the parser bench checks this), so the engine netlist stands in for it too.
@@ -296,17 +309,19 @@ GATE_NAMES := $(GATE_UNITS:%=gate_%) gate_pzl_csr_reset
 gate: $(GATE_NAMES:%=$(BUILD)/gate/%.rc)
 	@dv/test_summary.sh $(BUILD)/gate dv/known_failing.txt $(GATE_NAMES)
 
+# unit, its RTL module, whose name the proof's copy of the routed netlist carries
 define gate_rules
 $(BUILD)/gate/gate_$(1).rc: $(BUILD)/pnr/$(1)/equiv.done dv/gate/gate_wrap.py
+	@test -n "$$(TEST.$(call gate_test,$(1)))" || { echo "gate: no test $(call gate_test,$(1)) in dv/tests.mk"; exit 1; }
 	@mkdir -p $(BUILD)/gate/$(1)
-	python3 dv/gate/gate_wrap.py $(BUILD)/pnr/$(1)/equiv/out/$(1).v $(1) $(BUILD)/gate/$(1) \
+	python3 dv/gate/gate_wrap.py $(BUILD)/pnr/$(1)/equiv/out/$(2).v $(2) $(BUILD)/gate/$(1) \
 	  $$(call test_files,$(call gate_test,$(1))) $(call gate_sizes,$(1)) $$(GATE_FREE.$(1)) $$(GATE_CELLS) $$(MACRO_MODELS)
 	@rc=0; timeout $$(TEST_TIMEOUT) $$(call SIM_RUN,$(BUILD)/gate/$(1)/bench.f,$$(call test_top,$(call gate_test,$(1))),$$(call \
 	  test_seed,$(call gate_test,$(1))),-nospecify $(call gate_sizes,$(1)) $$(GATE_BENCH.$(1)) $$(call test_extra,$(call gate_test,$(1)))) \
 	  > $(BUILD)/gate/gate_$(1).log 2>&1 || rc=$$$$?; echo $$$$rc > $$@
 endef
 
-$(foreach unit,$(GATE_UNITS),$(eval $(call gate_rules,$(unit))))
+$(foreach unit,$(GATE_UNITS),$(eval $(call gate_rules,$(unit),$(call pnr_module,$(unit)))))
 
 $(BUILD)/gate/gate_pzl_csr_reset.rc: $(BUILD)/gate/gate_pzl_csr.rc dv/gate/pzl_csr_reset_tb.sv
 	{ grep -v '_tb.sv$$' $(BUILD)/gate/pzl_csr/bench.f; echo dv/gate/pzl_csr_reset_tb.sv; } \
@@ -314,34 +329,54 @@ $(BUILD)/gate/gate_pzl_csr_reset.rc: $(BUILD)/gate/gate_pzl_csr.rc dv/gate/pzl_c
 	@rc=0; timeout $(TEST_TIMEOUT) $(call SIM_RUN,$(BUILD)/gate/pzl_csr/reset.f,pzl_csr_reset_tb,1,-nospecify) \
 	  > $(BUILD)/gate/gate_pzl_csr_reset.log 2>&1 || rc=$$?; echo $$rc > $@
 
-# gate level of the block: one stage's netlist in place of its rtl in a top-level test,
-# from unknown register values, with the kit's cell models and the macro models.
-# A unit of the stage can stand in instead (GATE_MODULE, and GATE_INSTANCE below g_stage[i]).
+# gate level of a block: one netlist in place of its rtl in a top-level test, from
+# unknown register values, with the kit's cell models and the macro models. In the
+# ingress block a stage stands in, or a unit of the stage (GATE_MODULE, and GATE_INSTANCE
+# below g_stage[i]); in the egress block (GATE_TOP=pzl_egress_top) the egress admission's
+# routed netlist stands in for the admission unit.
 
+GATE_TOP ?= pzl_top
+ifeq ($(GATE_TOP),pzl_egress_top)
+GATE_TOP_TEST ?= top_egress
+GATE_MODULE ?= pzl_ingress
+GATE_PATH ?= u_core.u_ingress
+ifeq ($(origin GATE_NETLIST),undefined)
+GATE_NETLIST := $(BUILD)/pnr/pzl_ingress_egress/equiv/out/pzl_ingress.v
+GATE_NETLIST_MADE_BY := $(BUILD)/pnr/pzl_ingress_egress/equiv.done
+endif
+GATE_BUILT ?= $(call pnr_params,pzl_ingress_egress)
+else
 GATE_TOP_TEST ?= top_l2l3
 # stage 2 holds the IPv4 route table of top_l2l3
 GATE_STAGE ?= 2
 GATE_MODULE ?= pzl_stage
 GATE_INSTANCE ?= u_stage
+GATE_PATH ?= u_core.g_stage[$(GATE_STAGE)].$(GATE_INSTANCE)
 GATE_NETLIST ?= $(BUILD)/synth/$(GATE_MODULE)/out/$(GATE_MODULE).v
 # parameter settings (NAME=VALUE) the netlist was synthesized with, where not the defaults
 GATE_BUILT ?=
-GATE_MODULE_RTL = $(shell grep -lE '^module $(GATE_MODULE)\b' $(RTL_FILES))
+endif
+GATE_NETLIST_MADE_BY ?= $(GATE_NETLIST)
+GATE_TOP_FILES = $(call list_files,$(call top_f,$(GATE_TOP)))
+GATE_MODULE_RTL = $(shell grep -lE '^module $(GATE_MODULE)\b' $(GATE_TOP_FILES))
 GATE_TOP_DIR := $(BUILD)/gate_top
 GATE_TOP_LOG := $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log
-GATE_TOP_ARGS = +define+PZL_GATE_STAGE=$(GATE_STAGE) +define+PZL_GATE_INSTANCE=$(GATE_INSTANCE) \
+# the stateful row checks reach into every stage by name but the one that is a netlist
+GATE_TOP_ARGS = '+define+PZL_GATE_PATH=$(GATE_PATH)' $(if $(GATE_STAGE),+define+PZL_GATE_STAGE=$(GATE_STAGE)) \
   $(filter +%,$(call test_extra,$(GATE_TOP_TEST)))
 
-gate-top: $(GATE_NETLIST)
+gate-top: $(GATE_NETLIST_MADE_BY)
 	@test -n "$(TEST.$(GATE_TOP_TEST))" || { echo "gate-top: no test $(GATE_TOP_TEST) in dv/tests.mk"; exit 1; }
-	@test -n "$(GATE_MODULE_RTL)" || { echo "gate-top: module $(GATE_MODULE) not found in $(TOP_F)"; exit 1; }
+	@test -n "$(GATE_MODULE_RTL)" || { echo "gate-top: module $(GATE_MODULE) not found in $(call top_f,$(GATE_TOP))"; exit 1; }
 	@mkdir -p $(GATE_TOP_DIR)
 	python3 dv/gate/pzl_top_gate_netlist.py --module $(GATE_MODULE) --rtl $(GATE_MODULE_RTL) \
 	  --netlist $(GATE_NETLIST) --out $(GATE_TOP_DIR)/$(GATE_MODULE).v $(GATE_BUILT:%=--built %)
 	printf '%s\n' $(GATE_CELLS) $(MACRO_MODELS) $(GATE_TOP_DIR)/$(GATE_MODULE).v > $(GATE_TOP_DIR)/netlist.f
-	@echo "gate-top: $(GATE_TOP_TEST) with g_stage[$(GATE_STAGE)].$(GATE_INSTANCE) from $(GATE_NETLIST)"
+	python3 dv/gate/gate_top_list.py $(call test_files,$(GATE_TOP_TEST)) $(GATE_TOP_DIR)/rtl.f \
+	  dv/gate/$(GATE_TOP)_gate_check.sv dv/gate/pzl_top_gate_cfg.sv
+	@echo "gate-top: $(GATE_TOP_TEST) with tb.dut.$(GATE_PATH) from $(GATE_NETLIST)"
 	@start=$$SECONDS; rc=0; \
-	  $(call GATE_SIM_RUN,dv/gate/pzl_top_gate.f,$(GATE_TOP_DIR)/netlist.f,pzl_top_gate_cfg,$(call test_seed,$(GATE_TOP_TEST)),$(GATE_TOP_ARGS)) \
+	  $(call GATE_SIM_RUN,$(GATE_TOP_DIR)/rtl.f,$(GATE_TOP_DIR)/netlist.f,pzl_top_gate_cfg,$(call test_seed,$(GATE_TOP_TEST)),$(GATE_TOP_ARGS)) \
 	    > $(GATE_TOP_LOG) 2>&1 || rc=$$?; \
 	  echo "gate-top: exit status $$rc after $$((SECONDS - start)) s, log $(GATE_TOP_LOG)"; \
 	  grep -E '^(PASS|FAIL)\b|^gate: ' $(GATE_TOP_LOG); \

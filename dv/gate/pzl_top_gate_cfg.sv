@@ -1,6 +1,6 @@
-// the instance named by PZL_GATE_STAGE and PZL_GATE_INSTANCE comes from library gate
+// the instance below tb.dut named by PZL_GATE_PATH comes from library gate
 config pzl_top_gate_cfg;
   design work.tb;
   default liblist work;
-  instance tb.dut.u_core.g_stage[`PZL_GATE_STAGE].`PZL_GATE_INSTANCE liblist gate;
+  instance tb.dut.`PZL_GATE_PATH liblist gate;
 endconfig
