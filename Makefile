@@ -359,7 +359,7 @@ endif
 GATE_NETLIST_MADE_BY ?= $(GATE_NETLIST)
 GATE_TOP_FILES = $(call list_files,$(call top_f,$(GATE_TOP)))
 GATE_MODULE_RTL = $(shell grep -lE '^module $(GATE_MODULE)\b' $(GATE_TOP_FILES))
-GATE_TOP_DIR := $(BUILD)/gate_top
+GATE_TOP_DIR := $(BUILD)/gate_top/$(GATE_TOP_TEST)
 GATE_TOP_LOG := $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log
 # the stateful row checks reach into every stage by name but the one that is a netlist
 GATE_TOP_ARGS = '+define+PZL_GATE_PATH=$(GATE_PATH)' $(if $(GATE_STAGE),+define+PZL_GATE_STAGE=$(GATE_STAGE)) \
