@@ -5,7 +5,6 @@ SHELL := bash
 NPROC ?= $(shell nproc)
 BUILD ?= build
 # the ingress block and the egress block, each with a file list rtl/TOP.f
-TOP ?= pzl_top
 TOPS := pzl_top pzl_egress_top
 TOP_F := rtl/pzl_top.f
 top_f = rtl/$(1).f
@@ -50,7 +49,7 @@ help:
 	@echo "make run-one T=name   one test"
 	@echo "make coverage   the CI list but its checker-bound copy in Verilator, with coverage"
 	@echo "make vl-test    the CI list in Verilator without coverage"
-	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest, with equivalence checks"
+	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest of each top, with equivalence checks"
 	@echo "make synth-unit U=module   one module alone, with its equivalence check"
 	@echo "make boundary-timing   two stage netlists timed across the stage bus (after synth)"
 	@echo "make pnr        layout of every unit in syn/units, with equivalence checks and the report"
