@@ -4,8 +4,11 @@ SHELL := bash
 
 NPROC ?= $(shell nproc)
 BUILD ?= build
-TOP ?= pzl_top
+# the ingress block and the egress block, each with a file list rtl/TOP.f
+TOPS := pzl_top pzl_egress_top
 TOP_F := rtl/pzl_top.f
+top_f = rtl/$(1).f
+list_files = $(shell grep -Ev '^(//|$$)' $(1))
 SDC := syn/pzl.sdc
 # wall-clock limit of one test in make test and make regress; a hang is caught by the
 # cycle watchdog of each test
@@ -14,7 +17,7 @@ REGRESS_TIMEOUT ?= 7200
 TIMER ?= /usr/bin/time
 MACRO_MODELS := $(shell grep -v '^//' rtl/mem/macro_models.f)
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
-RTL_FILES := $(shell grep -Ev '^(//|$$)' $(TOP_F))
+RTL_FILES := $(call list_files,$(TOP_F))
 
 # units synthesized on their own, then the rest of the top around them
 SYNTH_UNITS := pzl_stage pzl_parser_engine pzl_parser_config
@@ -28,29 +31,32 @@ test_top = $(word 2,$(TEST.$(1)))
 test_seed = $(word 3,$(TEST.$(1)))
 test_extra = $(wordlist 4,$(words $(TEST.$(1))),$(TEST.$(1)))
 
-VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt
-SLANG_LINT = slang -q --error-limit 0 --top $(TOP)
+VERILATOR_LINT = verilator --lint-only -Wall --top-module $(1) rtl/lint_waivers.vlt
+SLANG_LINT = slang -q --error-limit 0 --top $(1)
 MACRO_BUILD = +define+PZL_RAM_MACROS -f rtl/mem/macro_models.f
 
-LINT_JOBS := lint-verilator-sim lint-verilator-macro lint-slang-sim lint-slang-macro
+LINT_KINDS := verilator-sim verilator-macro slang-sim slang-macro
+LINT_JOBS := $(foreach top,$(TOPS),$(LINT_KINDS:%=lint-%-$(top)))
+ELAB_JOBS := $(TOPS:%=elab-%)
 
-.PHONY: help lint $(LINT_JOBS) elab test regress test-cost run-one synth boundary-timing pnr gate gate-top mutants coverage formal clean
+.PHONY: help lint $(LINT_JOBS) elab $(ELAB_JOBS) test regress test-cost run-one synth boundary-timing pnr gate gate-top mutants coverage formal clean
 
 help:
-	@echo "make lint       lint both builds (simulation and macro) of $(TOP_F)"
-	@echo "make elab       elaboration check: no latches, loops, undriven or multiply driven nets"
+	@echo "make lint       lint both builds (simulation and macro) of $(TOPS)"
+	@echo "make elab       elaboration check of $(TOPS): no latches, loops, undriven or multiply driven nets"
 	@echo "make test       the tests of CI_TESTS in dv/tests.mk in the simulator"
 	@echo "make regress    every test of dv/tests.mk: every seed, full lengths, formal checkers bound"
 	@echo "make run-one T=name   one test"
 	@echo "make coverage   the CI list but its checker-bound copy in Verilator, with coverage"
 	@echo "make vl-test    the CI list in Verilator without coverage"
-	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest, with equivalence checks"
+	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest of each top, with equivalence checks"
 	@echo "make synth-unit U=module   one module alone, with its equivalence check"
 	@echo "make boundary-timing   two stage netlists timed across the stage bus (after synth)"
 	@echo "make pnr        layout of every unit in syn/units, with equivalence checks and the report"
 	@echo "make pnr-UNIT   layout of one unit"
 	@echo "make gate       unit benches on the routed netlists of the units laid out"
 	@echo "make gate-top   $(GATE_TOP_TEST) with one stage's netlist (GATE_STAGE, GATE_NETLIST, GATE_BUILT)"
+	@echo "make gate-top GATE_TOP=pzl_egress_top   an egress test with the egress admission's netlist"
 	@echo "make formal     SymbiYosys jobs in formal/"
 	@echo "make mutants    mutation run over the mutant table in dv/mutants"
 	@echo "make clean      remove $(BUILD)/"
@@ -58,21 +64,27 @@ help:
 lint:
 	@$(MAKE) --no-print-directory -j$(NPROC) $(LINT_JOBS)
 
-lint-verilator-sim:
-	$(VERILATOR_LINT) -f $(TOP_F)
+define lint_rules
+lint-verilator-sim-$(1):
+	$$(call VERILATOR_LINT,$(1)) -f $$(call top_f,$(1))
 
-lint-verilator-macro:
-	$(VERILATOR_LINT) $(MACRO_BUILD) -f $(TOP_F)
+lint-verilator-macro-$(1):
+	$$(call VERILATOR_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
 
-lint-slang-sim:
-	$(SLANG_LINT) -f $(TOP_F)
+lint-slang-sim-$(1):
+	$$(call SLANG_LINT,$(1)) -f $$(call top_f,$(1))
 
-lint-slang-macro:
-	$(SLANG_LINT) $(MACRO_BUILD) -f $(TOP_F)
+lint-slang-macro-$(1):
+	$$(call SLANG_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
 
-elab:
-	@mkdir -p $(BUILD)/elab
-	$(ELAB_RUN) 2>&1 | tee $(BUILD)/elab/elab.log
+elab-$(1):
+	@mkdir -p $$(BUILD)/elab
+	$$(call ELAB_RUN,$(1),$$(call top_f,$(1))) 2>&1 | tee $$(BUILD)/elab/$(1).log
+endef
+
+$(foreach top,$(TOPS),$(eval $(call lint_rules,$(top))))
+
+elab: $(ELAB_JOBS)
 
 # tests
 
@@ -142,18 +154,18 @@ include dv/verilator.mk
 
 # synthesis and equivalence, per unit and for the rest of the top
 
-# One unit at a time, whatever -j says, because synthesis of the top or the stage
-# takes 8 to 11 GB and their equivalence checks 11 GB or more. The stage runs last.
-SYNTH_ORDER := pzl_parser_engine pzl_parser_config $(TOP) pzl_stage pzl_stage_first
+# One unit at a time, whatever -j says, because synthesis of a top or the stage
+# takes 8 to 11 GB and their equivalence checks 10 to 17 GB. The stage runs last.
+SYNTH_ORDER := pzl_parser_engine pzl_parser_config $(TOPS) pzl_stage pzl_stage_first
 
 synth: $(foreach unit,$(SYNTH_ORDER),.WAIT $(BUILD)/synth/$(unit)/equiv.done)
 
-# unit, black boxes
+# unit, black boxes, file list
 define synth_rules
-$(BUILD)/synth/$(1)/out/$(1).v: $(RTL_FILES) $(SDC) | synth-inputs
+$(BUILD)/synth/$(1)/out/$(1).v: $$(call list_files,$(3)) $(SDC) | synth-inputs
 	@mkdir -p $$(@D)
-	$$(call SYNTH_REF,$(1),$(1),$(2),$(BUILD)/synth/$(1))
-	$$(call SYNTH_RUN,$(1),$(1),$(2),$(BUILD)/synth/$(1)) 2>&1 | tee $(BUILD)/synth/$(1)/synth.log
+	$$(call SYNTH_REF,$(1),$(1),$(2),$(BUILD)/synth/$(1),,$(3))
+	$$(call SYNTH_RUN,$(1),$(1),$(2),$(BUILD)/synth/$(1),,$(3)) 2>&1 | tee $(BUILD)/synth/$(1)/synth.log
 
 $(BUILD)/synth/$(1)/equiv.done: $(BUILD)/synth/$(1)/out/$(1).v
 	$$(call EQUIV_JOB,$(1),$(1),$(2),$(BUILD)/synth/$(1))
@@ -161,12 +173,13 @@ $(BUILD)/synth/$(1)/equiv.done: $(BUILD)/synth/$(1)/out/$(1).v
 	touch $$@
 endef
 
-$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_rules,$(unit),)))
-$(eval $(call synth_rules,$(TOP),$(SYNTH_UNITS)))
+# the rest of each top, around the units as black boxes
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_rules,$(unit),,$(TOP_F))))
+$(foreach top,$(TOPS),$(eval $(call synth_rules,$(top),$(SYNTH_UNITS),$(call top_f,$(top)))))
 
 # one module alone, such as a stateful unit
-UNIT_ALONE := $(filter-out $(SYNTH_UNITS) $(TOP),$(U))
-$(foreach unit,$(UNIT_ALONE),$(eval $(call synth_rules,$(unit),)))
+UNIT_ALONE := $(filter-out $(SYNTH_UNITS) $(TOPS),$(U))
+$(foreach unit,$(UNIT_ALONE),$(eval $(call synth_rules,$(unit),,$(TOP_F))))
 
 .PHONY: synth-unit
 synth-unit:
@@ -217,13 +230,15 @@ $(eval $(call boundary_rule,$(STAGE1_NETLIST),$(STAGE1_NETLIST),$(BOUNDARY)/s1_s
 .PHONY: synth-inputs
 synth-inputs:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set, the ASAP7 libraries are not found"; exit 1; }
-	@for f in $(SYNTH_LIBS) $(SDC) $$(grep -Ev '^(//|$$)' $(TOP_F)); do \
+	@for f in $(SYNTH_LIBS) $(SDC) $(foreach top,$(TOPS),$(call list_files,$(call top_f,$(top)))); do \
 	  test -f $$f || { echo "synth: missing input $$f"; exit 1; }; done
 
 # layout, unit by unit, each from its own netlist at the sizes of syn/units
 
 PNR_UNITS := $(basename $(notdir $(wildcard syn/units/*.mk)))
 pnr_params = $(shell sed -n 's/^PZL_PARAMS *= *//p' syn/units/$(1).mk)
+# the RTL module of a unit, which is the unit's own name unless its file gives another
+pnr_module = $(or $(shell sed -n 's/^PZL_MODULE *= *//p' syn/units/$(1).mk),$(1))
 PNR_FLOW_OUT = flow/results/asap7/$(1)/base/6_final.v
 
 pnr: $(foreach unit,$(PNR_UNITS),.WAIT $(BUILD)/pnr/$(unit)/equiv.done)
@@ -236,7 +251,8 @@ pnr-$(1): $(BUILD)/pnr/$(1)/equiv.done
 
 $(BUILD)/pnr/$(1)/synth/out/$(1).v: $(RTL_FILES) $(SDC) syn/units/$(1).mk | synth-inputs
 	@mkdir -p $$(@D)
-	$$(call SYNTH_RUN,$(1),$(1),,$(BUILD)/pnr/$(1)/synth,$(call pnr_params,$(1))) 2>&1 | tee $(BUILD)/pnr/$(1)/synth/synth.log
+	$$(call SYNTH_RUN,$(1),$(2),,$(BUILD)/pnr/$(1)/synth,$(call pnr_params,$(1))) 2>&1 | tee $(BUILD)/pnr/$(1)/synth/synth.log
+	$$(call rename_module,$(2),$(1),$(BUILD)/pnr/$(1)/synth/out)
 
 $(BUILD)/pnr/$(1)/$(call PNR_FLOW_OUT,$(1)): $(BUILD)/pnr/$(1)/synth/out/$(1).v syn/config.mk syn/units/$(1).mk syn/pnr_final.tcl syn/pnr_hold.tcl \
   syn/pnr_macros.tcl syn/pnr_route.tcl syn/pnr_grt.tcl
@@ -249,15 +265,23 @@ $(BUILD)/pnr/$(1)/$(call PNR_FLOW_OUT,$(1)): $(BUILD)/pnr/$(1)/synth/out/$(1).v 
 $(BUILD)/pnr/$(1)/equiv.done: $(BUILD)/pnr/$(1)/$(call PNR_FLOW_OUT,$(1))
 	rm -rf $(BUILD)/pnr/$(1)/equiv $$@
 	@mkdir -p $(BUILD)/pnr/$(1)/equiv/out
-	$$(call SYNTH_REF,$(1),$(1),,$(BUILD)/pnr/$(1)/equiv,$(call pnr_params,$(1)))
+	$$(call SYNTH_REF,$(1),$(2),,$(BUILD)/pnr/$(1)/equiv,$(call pnr_params,$(1)))
 	cp $$< $(BUILD)/pnr/$(1)/equiv/out/$(1).v
+	$$(call rename_module,$(1),$(2),$(BUILD)/pnr/$(1)/equiv/out)
 	cp -r $(BUILD)/pnr/$(1)/synth/out/stages $(BUILD)/pnr/$(1)/equiv/out/stages
-	$$(call EQUIV_JOB,$(1),$(1),,$(BUILD)/pnr/$(1)/equiv)
-	$$(call EQUIV_RUN,$(1),$(1),,$(BUILD)/pnr/$(1)/equiv)
+	$$(call EQUIV_JOB,$(1),$(2),,$(BUILD)/pnr/$(1)/equiv)
+	$$(call EQUIV_RUN,$(1),$(2),,$(BUILD)/pnr/$(1)/equiv)
 	touch $$@
 endef
 
-$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
+# A unit built from another module under a name of its own, so that its layout can sit
+# beside that module's in one library, takes the name in its netlist after synthesis.
+# A copy of the routed netlist gets the module's name back for the proof, whose reference
+# names the module. Old name, new name, folder of OLD.v and NEW.v.
+rename_module = $(if $(filter-out $(1),$(2)),test "$$(grep -c '^module ' $(3)/$(1).v)" -eq 1 && \
+  sed -E 's/^module $(1)\b/module $(2)/' $(3)/$(1).v > $(3)/$(2).v && grep -qE '^module $(2)\b' $(3)/$(2).v,true)
+
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit),$(call pnr_module,$(unit)))))
 
 # gate level: each routed unit under its own unit bench, from unknown register values,
 # with the kit's cell models and no timing, and the control unit's reset bench
@@ -265,10 +289,11 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
 # unit and the test of dv/tests.mk whose bench, seed and arguments it takes
 GATE_TESTS := pzl_csr:csr pzl_ingress:ingress pzl_gateway:gateway pzl_meter:meter \
   pzl_salu:salu pzl_exact:exact pzl_counter:counter pzl_parser_config:parser pzl_deparser:deparser \
-  pzl_vliw:vliw pzl_digest:digest pzl_parser_engine:parser pzl_ternary:ternary
+  pzl_vliw:vliw pzl_digest:digest pzl_parser_engine:parser pzl_ternary:ternary \
+  pzl_ingress_egress:ingress_egress
 GATE_UNITS := $(foreach t,$(GATE_TESTS),$(firstword $(subst :, ,$(t))))
 gate_test = $(lastword $(subst :, ,$(filter $(1):%,$(GATE_TESTS))))
-# a unit laid out at reduced sizes runs its bench at the same sizes
+# a unit laid out at reduced sizes or another direction runs its bench at the same settings
 gate_sizes = $(addprefix -G,$(call pnr_params,$(1)))
 # The parser's first engine is built without the extraction step, but its contexts carry no
 # extraction (the parser bench checks this), so the engine netlist stands in for it too.
@@ -283,17 +308,19 @@ GATE_NAMES := $(GATE_UNITS:%=gate_%) gate_pzl_csr_reset
 gate: $(GATE_NAMES:%=$(BUILD)/gate/%.rc)
 	@dv/test_summary.sh $(BUILD)/gate dv/known_failing.txt $(GATE_NAMES)
 
+# unit, its RTL module, whose name the proof's copy of the routed netlist carries
 define gate_rules
 $(BUILD)/gate/gate_$(1).rc: $(BUILD)/pnr/$(1)/equiv.done dv/gate/gate_wrap.py
+	@test -n "$$(TEST.$(call gate_test,$(1)))" || { echo "gate: no test $(call gate_test,$(1)) in dv/tests.mk"; exit 1; }
 	@mkdir -p $(BUILD)/gate/$(1)
-	python3 dv/gate/gate_wrap.py $(BUILD)/pnr/$(1)/equiv/out/$(1).v $(1) $(BUILD)/gate/$(1) \
+	python3 dv/gate/gate_wrap.py $(BUILD)/pnr/$(1)/equiv/out/$(2).v $(2) $(BUILD)/gate/$(1) \
 	  $$(call test_files,$(call gate_test,$(1))) $(call gate_sizes,$(1)) $$(GATE_FREE.$(1)) $$(GATE_CELLS) $$(MACRO_MODELS)
 	@rc=0; timeout $$(TEST_TIMEOUT) $$(call SIM_RUN,$(BUILD)/gate/$(1)/bench.f,$$(call test_top,$(call gate_test,$(1))),$$(call \
 	  test_seed,$(call gate_test,$(1))),-nospecify $(call gate_sizes,$(1)) $$(GATE_BENCH.$(1)) $$(call test_extra,$(call gate_test,$(1)))) \
 	  > $(BUILD)/gate/gate_$(1).log 2>&1 || rc=$$$$?; echo $$$$rc > $$@
 endef
 
-$(foreach unit,$(GATE_UNITS),$(eval $(call gate_rules,$(unit))))
+$(foreach unit,$(GATE_UNITS),$(eval $(call gate_rules,$(unit),$(call pnr_module,$(unit)))))
 
 $(BUILD)/gate/gate_pzl_csr_reset.rc: $(BUILD)/gate/gate_pzl_csr.rc dv/gate/pzl_csr_reset_tb.sv
 	{ grep -v '_tb.sv$$' $(BUILD)/gate/pzl_csr/bench.f; echo dv/gate/pzl_csr_reset_tb.sv; } \
@@ -301,34 +328,54 @@ $(BUILD)/gate/gate_pzl_csr_reset.rc: $(BUILD)/gate/gate_pzl_csr.rc dv/gate/pzl_c
 	@rc=0; timeout $(TEST_TIMEOUT) $(call SIM_RUN,$(BUILD)/gate/pzl_csr/reset.f,pzl_csr_reset_tb,1,-nospecify) \
 	  > $(BUILD)/gate/gate_pzl_csr_reset.log 2>&1 || rc=$$?; echo $$rc > $@
 
-# gate level of the block: one stage's netlist in place of its rtl in a top-level test,
-# from unknown register values, with the kit's cell models and the macro models.
-# A unit of the stage can stand in instead (GATE_MODULE, and GATE_INSTANCE below g_stage[i]).
+# gate level of a block: one netlist in place of its rtl in a top-level test, from
+# unknown register values, with the kit's cell models and the macro models. In the
+# ingress block a stage stands in, or a unit of the stage (GATE_MODULE, and GATE_INSTANCE
+# below g_stage[i]); in the egress block (GATE_TOP=pzl_egress_top) the egress admission's
+# routed netlist stands in for the admission unit.
 
+GATE_TOP ?= pzl_top
+ifeq ($(GATE_TOP),pzl_egress_top)
+GATE_TOP_TEST ?= top_egress
+GATE_MODULE ?= pzl_ingress
+GATE_PATH ?= u_core.u_ingress
+ifeq ($(origin GATE_NETLIST),undefined)
+GATE_NETLIST := $(BUILD)/pnr/pzl_ingress_egress/equiv/out/pzl_ingress.v
+GATE_NETLIST_MADE_BY := $(BUILD)/pnr/pzl_ingress_egress/equiv.done
+endif
+GATE_BUILT ?= $(call pnr_params,pzl_ingress_egress)
+else
 GATE_TOP_TEST ?= top_l2l3
 # stage 2 holds the IPv4 route table of top_l2l3
 GATE_STAGE ?= 2
 GATE_MODULE ?= pzl_stage
 GATE_INSTANCE ?= u_stage
+GATE_PATH ?= u_core.g_stage[$(GATE_STAGE)].$(GATE_INSTANCE)
 GATE_NETLIST ?= $(BUILD)/synth/$(GATE_MODULE)/out/$(GATE_MODULE).v
 # parameter settings (NAME=VALUE) the netlist was synthesized with, where not the defaults
 GATE_BUILT ?=
-GATE_MODULE_RTL = $(shell grep -lE '^module $(GATE_MODULE)\b' $(RTL_FILES))
-GATE_TOP_DIR := $(BUILD)/gate_top
+endif
+GATE_NETLIST_MADE_BY ?= $(GATE_NETLIST)
+GATE_TOP_FILES = $(call list_files,$(call top_f,$(GATE_TOP)))
+GATE_MODULE_RTL = $(shell grep -lE '^module $(GATE_MODULE)\b' $(GATE_TOP_FILES))
+GATE_TOP_DIR := $(BUILD)/gate_top/$(GATE_TOP_TEST)
 GATE_TOP_LOG := $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log
-GATE_TOP_ARGS = +define+PZL_GATE_STAGE=$(GATE_STAGE) +define+PZL_GATE_INSTANCE=$(GATE_INSTANCE) \
+# the stateful row checks reach into every stage by name but the one that is a netlist
+GATE_TOP_ARGS = '+define+PZL_GATE_PATH=$(GATE_PATH)' $(if $(GATE_STAGE),+define+PZL_GATE_STAGE=$(GATE_STAGE)) \
   $(filter +%,$(call test_extra,$(GATE_TOP_TEST)))
 
-gate-top: $(GATE_NETLIST)
+gate-top: $(GATE_NETLIST_MADE_BY)
 	@test -n "$(TEST.$(GATE_TOP_TEST))" || { echo "gate-top: no test $(GATE_TOP_TEST) in dv/tests.mk"; exit 1; }
-	@test -n "$(GATE_MODULE_RTL)" || { echo "gate-top: module $(GATE_MODULE) not found in $(TOP_F)"; exit 1; }
+	@test -n "$(GATE_MODULE_RTL)" || { echo "gate-top: module $(GATE_MODULE) not found in $(call top_f,$(GATE_TOP))"; exit 1; }
 	@mkdir -p $(GATE_TOP_DIR)
 	python3 dv/gate/pzl_top_gate_netlist.py --module $(GATE_MODULE) --rtl $(GATE_MODULE_RTL) \
 	  --netlist $(GATE_NETLIST) --out $(GATE_TOP_DIR)/$(GATE_MODULE).v $(GATE_BUILT:%=--built %)
 	printf '%s\n' $(GATE_CELLS) $(MACRO_MODELS) $(GATE_TOP_DIR)/$(GATE_MODULE).v > $(GATE_TOP_DIR)/netlist.f
-	@echo "gate-top: $(GATE_TOP_TEST) with g_stage[$(GATE_STAGE)].$(GATE_INSTANCE) from $(GATE_NETLIST)"
+	python3 dv/gate/gate_top_list.py $(call test_files,$(GATE_TOP_TEST)) $(GATE_TOP_DIR)/rtl.f \
+	  dv/gate/$(GATE_TOP)_gate_check.sv dv/gate/pzl_top_gate_cfg.sv
+	@echo "gate-top: $(GATE_TOP_TEST) with tb.dut.$(GATE_PATH) from $(GATE_NETLIST)"
 	@start=$$SECONDS; rc=0; \
-	  $(call GATE_SIM_RUN,dv/gate/pzl_top_gate.f,$(GATE_TOP_DIR)/netlist.f,pzl_top_gate_cfg,$(call test_seed,$(GATE_TOP_TEST)),$(GATE_TOP_ARGS)) \
+	  $(call GATE_SIM_RUN,$(GATE_TOP_DIR)/rtl.f,$(GATE_TOP_DIR)/netlist.f,pzl_top_gate_cfg,$(call test_seed,$(GATE_TOP_TEST)),$(GATE_TOP_ARGS)) \
 	    > $(GATE_TOP_LOG) 2>&1 || rc=$$?; \
 	  echo "gate-top: exit status $$rc after $$((SECONDS - start)) s, log $(GATE_TOP_LOG)"; \
 	  grep -E '^(PASS|FAIL)\b|^gate: ' $(GATE_TOP_LOG); \

@@ -24,9 +24,9 @@ SIM_RUN = $(SIM_TOOL) sim --timescale 1ns/1ps --threads $(SIM_THREADS) --build-t
 GATE_SIM_RUN = $(SIM_TOOL) sim --timescale 1ns/1ps --threads 1 --build-threads 1 -nospecify $(5) \
   -f $(1) -work gate -f $(2) --top $(3) --seed $(4)
 
-# elaboration check of the synthesis build
-ELAB_RUN = $(SYNTH_TOOL) lint --top $(TOP) --rules chip --no-latches -D PZL_RAM_MACROS \
-  $(foreach f,$(MACRO_MODELS),--ours $(f)) $(foreach m,$(MACRO_NAMES),--blackbox $(m)) -f $(TOP_F)
+# elaboration check of the synthesis build: top, file list
+ELAB_RUN = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches -D PZL_RAM_MACROS \
+  $(foreach f,$(MACRO_MODELS),--ours $(f)) $(foreach m,$(MACRO_NAMES),--blackbox $(m)) -f $(2)
 
 # synthesis at the slow corner, macro libraries last because the first library sets the time unit
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -41,13 +41,14 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
 # threads below the core count, leaving room for the simulations alongside
 SYNTH_THREADS ?= 6
 
-# unit name, top, black boxes, output folder, parameter settings (NAME=VALUE); the script
-# writes the netlist, the cell counts and the estimate behind the slack note
-SYNTH_RUN = $(SYNTH_TOOL) $(TOOLS_DIR)synth.tcl $(2) $(4) $(SDC) $(SYNTH_THREADS) $(TOP_F) \
+# unit name, top, black boxes, output folder, parameter settings (NAME=VALUE), file list
+# (TOP_F where none is given); the script writes the netlist, the cell counts and the
+# estimate behind the slack note
+SYNTH_RUN = $(SYNTH_TOOL) $(TOOLS_DIR)synth.tcl $(2) $(4) $(SDC) $(SYNTH_THREADS) $(or $(6),$(TOP_F)) \
   "$(strip $(5))" "$(strip $(3))" $(SYNTH_LIBS)
 
 SYNTH_REF = $(SYNTH_TOOL) ref --top $(2) $(foreach g,$(5),-G $(g)) $(foreach l,$(SYNTH_LIBS),--lib $(l)) -D PZL_RAM_MACROS --boxes-by-parameters \
-  $(foreach b,$(3),--blackbox $(b)) --findings $(4)/ref_findings.txt -o $(4)/out/ref.v -f $(TOP_F)
+  $(foreach b,$(3),--blackbox $(b)) --findings $(4)/ref_findings.txt -o $(4)/out/ref.v -f $(or $(6),$(TOP_F))
 
 # equivalence of the netlist with the rtl, run in the unit's folder
 comma := ,
