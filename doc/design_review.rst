@@ -8,7 +8,9 @@ the faults they could show. A second review of the plan later added the cases
 marked R2, and a fault found during design is marked D. The rework of the
 read-modify-write loops and the registered stage boundary were reviewed the
 same way, and their cases are marked L and B, as was the banked ternary
-region, whose cases are marked T. The table keeps each
+region, whose cases are marked T. The plan's egress pipeline was reviewed
+by one reviewer with the requirements, the plan and the ingress
+specification, and its cases are marked E. The table keeps each
 failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
@@ -495,3 +497,61 @@ failing case, its severity, the fix, and the test or run that covers it.
      - ``top_flip`` (exact tables in disjoint row ranges);
        ``top_held_release`` (reads from *R* - 4 to *R* + 3 around the
        release of a held write, in the full list).
+   * - E1
+     - An ingress ACL mirrors a packet to a session whose collector sits
+       behind the original's port. Both copies reach the egress with the
+       same port, word, replication id and queue, so the egress program
+       cannot encapsulate the mirror copy alone.
+     - wrong output
+     - The TM passes the kind of copy (original, multicast copy, ingress
+       mirror copy), and the admission writes it into an egress-only
+       container (B59).
+     - ``top_system`` (a mirror session on the original's port, each copy
+       checked against the ingress, TM and egress models); ``top_egress``
+       (the kind of copy read by the program and checked); the
+       ``ingress_egress`` unit bench.
+   * - E2
+     - The egress repeats the ingress's top-level share of CI (an
+       8,194-clock initialization per run, a system test of two pipelines,
+       coverage again) on a two-core CI already at 96 of 120 minutes.
+     - missed CI budget
+     - The egress checks are folded into one CI run with the targets, one
+       reset run and a short system test, with the long forms in
+       ``make regress``, and the minutes that the egress adds to each target
+       are measured.
+     - ``.ci/run`` from a clean clone on eight and on two cores (see the
+       README).
+   * - E3
+     - A 16,350-byte packet given a 50-byte encapsulation queues at 16,400
+       bytes, wraps to 16 on the 14-bit length and is taken as a bad header.
+     - wrong output
+     - The TM drops a packet that would queue past 16,383 bytes, and the
+       specification states it as a rule of the TM.
+     - ``top_system`` (its TM model applies the rule to a packet grown past
+       the limit by its ingress encapsulation).
+   * - E4
+     - ``ID`` is a constant in an unchanged control unit, so both blocks
+       read the same value.
+     - minor
+     - ``pzl_csr`` takes an ``ID`` parameter, and the specification lists
+       both values.
+     - ``top_egress_reset`` (reads ``ID`` on the egress); every ingress
+       top-level test reads it on the ingress; ``layout`` bench.
+   * - E5
+     - The ingress rule that only admission and parser containers are valid
+       on a bad header meets the rule that every egress intrinsic container
+       is valid, so a gateway ``VALID`` test on bridged metadata differs
+       between model and RTL.
+     - minor
+     - Every egress intrinsic container is valid on a bad header too.
+     - ``top_egress`` (a bad header through ``VALID`` gateways on the
+       egress containers); the ``ingress_egress`` unit bench.
+   * - E6
+     - A direction parameter on the admission unit is no new unit, so
+       layout, the routed-netlist proof and the reset check never see the
+       egress build.
+     - minor
+     - ``make pnr`` and ``make gate`` list the egress admission build as a
+       unit of its own, and ``make gate-top`` runs one egress top-level test
+       with its netlist.
+     - ``make pnr``, ``make gate``, ``make gate-top`` (see the README).
