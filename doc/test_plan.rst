@@ -1076,7 +1076,7 @@ Unit benches
        the packages and against the numbers that the interface specification
        gives, with field positions found by packing one field as ones; the
        header may define no name that the bench leaves uncompared. All 244
-       names of the header are compared in 855 items. Where the packages hold
+       names of the header are compared in 874 items. Where the packages hold
        no field for a register (the parser entry word numbers, ``IN_FLIGHT``,
        ``STAGE_STATUS``, the width and reset value of the digest ``RATE`` and
        ``BURST``), the header is compared with the specification alone

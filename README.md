@@ -1,19 +1,34 @@
 # Pozzuoli-MAP
 
-Pozzuoli-MAP is a programmable ingress match-action pipeline for a data-center
-leaf switch. It takes one packet header per clock at 360 MHz, parses it into a
-4,096-bit packet header vector, runs it through 12 match-action stages and
-hands the edited header and a 512-bit metadata word to the traffic manager.
-Software programs it through one AXI4-Lite slave, and digest records leave on
-a 128-bit AXI4-Stream. The target is ASAP7.
+Pozzuoli-MAP is a pair of programmable match-action pipelines for a
+data-center leaf switch. The ingress block, `pzl_top`, takes one packet header
+per clock at 360 MHz, parses it into a 4,096-bit packet header vector, runs it
+through 12 match-action stages and hands the edited header and a 512-bit
+metadata word to the traffic manager. The egress block, `pzl_egress_top`,
+takes one packet per clock from the traffic manager's dequeue side with the
+ingress word and the queue's fields, runs it through the same pipeline and
+hands it to the transmit side. Software programs each block through its own
+AXI4-Lite slave, and digest records leave each on a 128-bit AXI4-Stream. The
+target is ASAP7.
 
 ```
- header slice ──> ingress ──> parser ──> stage 0 ──> ... ──> stage 11 ──> deparser ──> TM port
- (valid/ready)      ^  arbiter  8 engines  (match 6 clk, action 3 clk)        │  └──> digest ──> AXI4-Stream
-                    │                                                          │
- AXI4-Lite ──> csr ─┴── control slots: table writes, reads, flips, init ──────┘ returns
-                └──── config ring: parser, stages, deparser, digest registers
+ header slice ──> ingress ──> parser ──> stage 0 ──> ... ──> stage 11 ──> deparser ──> TM port ──┐
+ (valid/ready)    admission  8 engines  (match 6 clk, action 3 clk)      │  └──> digest ──> AXI4-Stream
+                    ^                                                    │                         │
+ AXI4-Lite ──> csr ─┴── control slots: table writes, reads, flips, init ─┘ returns                  │
+                └──── config ring: parser, stages, deparser, digest registers                      │
+                                                                                                   │
+        ┌───────────── traffic manager, outside the blocks: queues, copies, payload ─────────<─────┘
+        v
+ dequeued header ──> egress ──> parser ──> stage 0 ──> ... ──> stage 11 ──> deparser ──> transmit port
+ + ingress word      admission                                               └──> digest ──> AXI4-Stream
+ + queue fields         ^
+ AXI4-Lite ──> csr ─────┴── slots and config ring, as in the ingress
 ```
+
+Both blocks are the one pipeline core, `pzl_core`, around the same units. Only
+the admission, which writes the intrinsic containers, and the value of `ID`
+differ between them.
 
 The specification is `doc/interface.rst`, the review record
 `doc/design_review.rst`, the test plan `doc/test_plan.rst`, and the C register
@@ -59,6 +74,13 @@ header `sw/pzl_regs.h`.
   overflow, bad header, bad command, bad access), digest drop counters in the
   digest unit, and a level interrupt with an enable per source.
 - Initialization of every RAM row after reset.
+- Egress block from the same units: admission of the dequeued header with
+  the dequeue time, the copy's port and queue, the kind of copy (original,
+  multicast copy or ingress mirror copy), the replication id, the enqueue
+  and dequeue depths, the enqueue time and the ingress word (ingress port,
+  arrival time, multicast group, mirror session, color, parse error and
+  user metadata) in containers, every one valid from the start, and a
+  transmit port with the credit rules of the TM port.
 
 ## Running
 
@@ -365,7 +387,7 @@ Weaknesses and limits:
   looks for a make file that was never written.
 - The reference model and the tests take field layouts from the RTL
   packages. The `layout` bench checks the packages and the register header
-  against every number the specification gives (855 items), so the tests'
+  against every number the specification gives (874 items), so the tests'
   layouts rest on that bench.
 - The top-level scoreboard steps the reference model from the parser's input
   slot inside the block, not from the ports alone. Because it matches digest
