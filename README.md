@@ -95,20 +95,20 @@ load and the time of each target. The tools it calls are described in
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator (`-Wall`) and slang on the simulation build and on the synthesis build, in which the RAM wrappers use the ASAP7 macros. Waivers and their reasons are in `rtl/lint_waivers.vlt`. |
-| `make elab` | Elaboration of the synthesis build, refusing latches, combinational loops, and undriven or multiply driven nets. |
+| `make lint` | Verilator (`-Wall`) and slang on the simulation build and on the synthesis build of each top, in which the RAM wrappers use the ASAP7 macros. Waivers and their reasons are in `rtl/lint_waivers.vlt`. |
+| `make elab` | Elaboration of the synthesis build of each top, refusing latches, combinational loops, and undriven or multiply driven nets. |
 | `make test` | The tests of `CI_TESTS` in `dv/tests.mk` in the simulator: every unit bench, the top-level tests of the CI list at one seed and a CI length, the target tests at their full figures, and one top-level test with the formal checkers bound (the test plan names the top-level tests kept to the full list and why). The tests share one pool of one-thread runs, the longest first, with as many jobs as the cores this process may use, fewer where the free memory cannot hold the largest runs side by side. Each result line gives the test's wall time, processor time, peak memory and clocks, and the target ends with a line `N passed, M failed`. Tests listed in `dv/known_failing.txt` run and are reported but do not fail the target. Every test stops on its own cycle watchdog; a wall-clock limit of 1,800 s is a backstop that fails the test. |
 | `make regress` | Every test of `dv/tests.mk` the same way, outside CI: every seed, the full lengths, the error-counter saturation tests, and a copy of every full-length top-level test with the formal checkers bound (`*_sva`). The test plan lists what each list holds and why. |
 | `make formal` | The SymbiYosys jobs of `formal/`, each under its own time limit and as many at once as the usable cores and free memory hold, with one line per property and one per job (proved by induction or bounded, the depth and the time). Each property is also bound into the simulations as a concurrent assertion (`dv/sva`). |
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), each row against the shortest test seen to kill it at one simulator thread, ending at the first error, as many rows at once as the usable cores and free memory allow. Reports killed, proved equivalent (eqy) and waived rows apart, with counts and times. |
 | `make coverage` | The tests of `CI_TESTS` but the checker-bound copy `top_l2l3_ci_sva` (whose checkers add no line of `rtl/`) in Verilator with line and branch coverage of `rtl/` and the cover points of the test plan, merged over the passing runs and reported per file and per unit, failing below 90 % of lines or branches, on a cover point never hit, or on a test failure not listed in `dv/known_failing.txt` or `dv/vl_known_failing.txt`. The stage and the parser and deparser units are each built once as blocks of their own. Exclusions and their reasons are in `dv/coverage_exclusions.txt`. |
 | `make vl-test` | The same tests in Verilator without coverage (`VL_TESTS` selects others). |
-| `make synth` | Synthesis at the ASAP7 slow corner of the parser engine, the parse entry store, the rest of the top, and the stage once for stages 1 to 11 and once as stage 0, each proved equal to its RTL. Netlists are rebuilt when an RTL file or the constraints change. |
+| `make synth` | Synthesis at the ASAP7 slow corner of the parser engine, the parse entry store, the rest of each top, and the stage once for stages 1 to 11 and once as stage 0, each proved equal to its RTL. Netlists are rebuilt when an RTL file or the constraints change. |
 | `make synth-unit U=module` | One module alone, with its equivalence check. |
 | `make boundary-timing` | The netlists of stage 0 and stage 1, and of two copies of stage 1, joined at the stage bus, buffered for pin load and timed as one design. |
 | `make pnr`, `make pnr-UNIT` | Layout of the units in `syn/units` (see Layout). |
 | `make gate` | The routed netlist of every laid-out unit under its own unit bench, from unknown state, and a reset bench of the control unit. |
-| `make gate-top` | One stage's synthesized netlist in place of that stage's RTL in a top-level test. |
+| `make gate-top` | One stage's synthesized netlist in place of that stage's RTL in a top-level test of the ingress; with `GATE_TOP=pzl_egress_top`, the egress admission's routed netlist in `top_egress`. |
 
 ## Measured results
 
@@ -117,6 +117,8 @@ load and the time of each target. The tools it calls are described in
 | Back-to-back headers, 12 stages executing | 20,000 with no bubble | 20,000 in 20,000 clocks, 0 stalls, 0 bubbles | `make test` (`top_throughput`) |
 | Back-to-back headers, 12 stages, all 24 SALUs on one index every clock | 20,000 with no bubble | 20,000 in 20,000 clocks, 0 stalls, 0 bubbles | `make test` (`top_salu_throughput`) |
 | Latency, deep parse, all stages match-dependent | constant, 160 or less | 156 for every packet | `make test` (`top_latency`) |
+| Egress: back-to-back headers, 12 stages, all 24 SALUs on one index every clock | 20,000 with no bubble | 20,000 in 20,000 clocks, 0 stalls, 0 bubbles at the header port and the transmit port | `make test` (`top_egress`) |
+| Egress: latency, deep parse, all stages match-dependent | constant, 160 or less | 156 for every packet, equal to the formula | `make test` (`top_egress`) |
 | Latency over the programs of `top_dependencies` | constant per program, 160 or less | 48 (shallow, stages 1 to 11 none) to 156 (deep, all match), each equal to the formula for every packet | `make test` (`top_dependencies`) |
 | Ternary commits under full traffic, 12 stages | one per 64 clocks, no torn lookup | 368 commits (chained and unchained) at 13.1 clocks each on average and at most 49, 0 torn lookups in 5,213 packets | `make test` (`top_ternary_commit`) |
 | Parse entry commits and emit writes under back-to-back traffic | every packet uses whole entries | 2,256 commits and 750 emit writes over two seeds, 168,447 packets, each equal to the model under whole old or whole new entries | `make regress` (`top_parser_rewrite`, `top_parser_rewrite_s2`) |
@@ -125,22 +127,29 @@ load and the time of each target. The tools it calls are described in
 | Stage-to-stage path, stage netlists joined at the bus | one period, less a 200 ps wire allowance | 1,565.5 ps to spare (stage 0 to 1) and 1,565.9 ps (stage 1 to 2), on the configuration ring; the next worst endpoint keeps 1,570 ps. Joined netlists buffered for pin load, with zero-length wires and ideal clocks | `make boundary-timing` |
 | Parser engine | met | met with 8 ps; 279,495 cells, 13,496 registers; proved equal at its default parameters | `make synth` |
 | Parser entry store | met | met with 2.1 ps; 377,563 cells, 100,172 registers; proved equal | `make synth` |
-| Rest of the top (stages and parser units as black boxes) | met | met with 5 ps, from a parser engine's output (a black box, taken to arrive at 0.4 of the period) into the parser's tail register; 1,058,638 cells, 153,729 registers; proved equal | `make synth` (top step) |
+| Rest of the ingress top (stages and parser units as black boxes) | met | met with 5.4 ps, from a parser engine's output (a black box, taken to arrive at 0.4 of the period) into the parser's tail register; 1,058,638 cells, 153,729 registers (the same counts as before the pipeline core was added); proved equal | `make synth` (`pzl_top` step) |
+| Rest of the egress top (the same black boxes) | met | met with 0.6 ps on the same path; 1,064,008 cells, 154,637 registers; proved equal | `make synth` (`pzl_egress_top` step) |
 | SALU, meters, counters, ternary block alone | met | met with 20, 1, 24 and 101 ps (the ternary block on its entry write path, with the region mask); each proved equal | `make synth-unit U=...` |
 | Layout of every unit, both corners, routed netlist proved equal | every unit | 14 of 14 units meet every figure, from one clean-clone run (see Layout) | `make pnr` |
 | Gate level | every routed unit passes its bench; one top-level test with a netlist, every control output known after reset | 13 routed units pass their benches and the control unit's reset bench; `top_l2l3` with the netlist of stages 1 to 11 in stage 2 passes with every control output known (see Layout) | `make gate`, `make gate-top` |
-| Formal proofs | every property proved, bounded depth stated | 11 jobs: the AXI4-Lite slave, digest FIFO, digest stream, ingress, ternary encoder, ternary block (4 entries and a free region per bank, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
-| Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,255 of 2,270 lines (99.3 %) and 598 of 605 branches (98.8 %) over the 66 runs of the CI list in Verilator (all but its checker-bound copy), all passing, and 29 of 29 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). From the clean-clone two-core CI run of commit c9b7045 | `make coverage` |
+| Formal proofs | every property proved, bounded depth stated | 12 jobs: the AXI4-Lite slave, digest FIFO, digest stream, the admission in its ingress build and, with the egress record, in its egress build (depth 6), ternary encoder, ternary block (4 entries and a free region per bank, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
+| Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,308 of 2,323 lines (99.4 %) and 598 of 605 branches (98.8 %) over the 71 runs of the CI list in Verilator (all but its checker-bound copy), the egress tests among them, all passing, and 29 of 29 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). From the clean-clone CI run of commit 23037e6 on six cores | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 102 rows: 94 killed, 7 proved equivalent by eqy (M11, M46, M52, M54, M70, M92, M102), 1 waived (M97, see Known issues) | `make mutants` (in `.ci/run`) |
-| Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | 35 minutes (2,084 s) from a clean clone of commit 5d54cf0 with an empty `HOME`, all targets passing: lint 145 s, elab 4 s, test 490 s (67 passed), coverage 1,024 s (66 passed, the figures of the coverage row), formal 77 s (11 of 11 proved), mutants 344 s (94 killed, 7 proved, 1 waived). The machine ran light review work beside it | `.ci/run` |
+| Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | not measured on eight cores with the egress. On six cores (`taskset -c 2-7`), from a clean clone of commit 23037e6 with an empty `HOME`, while the two-core run below held the other two cores and two layout runs and a mutant row ran beside it: 48 minutes (2,863 s), lint 152 s, elab 8 s, test 852 s (72 passed), coverage 1,092 s (71 passed, the figures of the coverage row), formal 97 s (12 of 12 proved), mutants 662 s (98 killed, 8 proved, 1 waived, and M103 failed as "line gone", because formatting had joined its line; with the row following its line it is killed by `top_ternary_flip` in 44 s). Release 1.0 took 35 minutes (2,084 s) on eight cores | `.ci/run` under `taskset -c 2-7` |
 | Whole CI run limited to 2 cores | 105 minutes | 96 minutes (5,771 s) from a clean clone of commit c9b7045 under `taskset -c 0,1` with an empty `HOME`, all targets passing: lint 118 s, elab 3 s, test 1,286 s (67 passed), coverage 2,896 s (66 passed), formal 182 s (11 of 11 proved), mutants 1,286 s (94 killed, 7 proved, 1 waived). Other work ran on the remaining six cores, kept off these two | `.ci/run` under `taskset -c 0,1` |
 
-The synthesis rows come from one `make synth` in a clean clone of commit
-3481f4b (exit status 0, 3,470 s, every step proved equal), whose RTL differs
-from the current RTL in one comment line of `pzl_cfg_pkg`. The ternary
-block alone ran with `make synth-unit U=pzl_ternary` on the current RTL. The
-stateful ALU, meter and counter rows are from earlier runs of the same RTL of
-those units, before the region was added to the packages.
+The stage, parser engine and parse entry store rows come from one
+`make synth` in a clean clone of commit 3481f4b (exit status 0, 3,470 s,
+every step proved equal). The RTL of those units is unchanged since; the
+packages have gained the egress types and constants, which they do not use.
+The two rest-of-top rows come from the `pzl_top` and `pzl_egress_top` steps
+of `make synth` run on commit eca6156, whose RTL differs from the current RTL
+only in formatting and in assertions, which synthesis does not read
+(`pzl_top` 195 s and its proof 379 s, `pzl_egress_top` 293 s and its proof
+610 s, each at about 10.6 GB and its proof at 11.6 to 12.0 GB). The ternary
+block alone ran with `make synth-unit U=pzl_ternary` on the RTL of release
+1.0. The stateful ALU, meter and counter rows are from earlier runs of the
+same RTL of those units, before the region was added to the packages.
 
 Synthesis margins are the synthesis tool's own estimate of the layout. The
 tool spends spare time on area, so a margin of a few picoseconds is what it
@@ -175,15 +184,21 @@ on a missing report, a line it does not understand, negative slack, an
 unrouted net, a routing DRC violation or a missing proof. RAMs are the
 platform's macros. No timing exception is used beyond the SDC's false path
 from the reset port. Every row below was measured with the current port
-budgets (minimum input delay 80 ps, minimum output delay -62 ps) by one
-`make pnr` from a clean clone of commit 3481f4b, whose RTL differs from the
-current RTL in one comment line (2,590 s on four cores, exit status 0); slacks
+budgets (minimum input delay 80 ps, minimum output delay -62 ps). The
+rows of the control unit and both admission builds were laid out on the
+current RTL (`make pnr-pzl_csr`, `make pnr-pzl_ingress` and
+`make pnr-pzl_ingress_egress`, the last on commit eca6156, whose RTL differs
+from the current RTL in formatting and assertions only); the control unit's
+figures are those of the earlier run to the digit. Every other row comes from
+one `make pnr` from a clean clone of commit 3481f4b (2,590 s on four cores,
+exit status 0), and the RTL of those units is unchanged since. Slacks
 are in ps, and the area includes the RAM macros.
 
 | Unit | Size | Cells (synthesis / routed) | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted nets | DRC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | Control unit (`pzl_csr`) | full | 5,981 / 10,533 | 1,088 | 312.5 | 25.7 | 439.2 | 6.6 | 0 | 0 | proved |
-| Ingress (`pzl_ingress`) | full | 17,041 / 34,607 | 3,749 | 1,414.2 | 43.0 | 1,521.3 | 5.3 | 0 | 0 | proved |
+| Ingress admission (`pzl_ingress`) | full | 17,043 / 35,010 | 3,785 | 1,427.6 | 37.3 | 1,542.1 | 2.6 | 0 | 0 | proved |
+| Egress admission (`pzl_ingress` with `DIRECTION` egress, laid out as `pzl_ingress_egress`) | full | 18,393 / 44,972 | 4,760 | 1,333.4 | 60.5 | 1,501.4 | 5.5 | 0 | 0 | proved |
 | Gateway (`pzl_gateway`) | full | 26,140 / 34,172 | 2,927 | 1,190.3 | 27.1 | 1,706.8 | 8.1 | 0 | 0 | proved |
 | Stage decode (`pzl_stage_decode`) | full | 4,833 / 23,245 | 2,190 | 844.5 | 47.0 | 1,116.3 | 5.1 | 0 | 0 | proved |
 | Ternary block (`pzl_ternary`) | 16 of 256 entries | 26,953 / 54,053 | 6,129 | 1,458.3 | 55.4 | 1,835.4 | 5.7 | 0 | 0 | proved |
@@ -232,6 +247,7 @@ pass under the same gate rule:
 | --- | --- |
 | Control unit | unit bench passes; the reset bench finds every control output known in each of the 200 clocks after reset |
 | Ingress, gateway, meters, stateful ALU, exact match, ternary block (16 entries) | unit bench passes |
+| Egress admission | the admission bench in its egress build passes: 10,338 packet records compared, 3,237 originals, 3,305 multicast copies, 3,249 mirror copies, 547 copies of kind 3, 666 bad headers (from a merge of the current benches with the egress netlist of eca6156) |
 | Counters | 15,730 packets, 10,570 checks, 8,192 rows compared, 0 errors |
 | Parse entry store (16 entries) | 22,892 packets, 4,620 of two passes, 600 entry commits under traffic, none torn |
 | Deparser (4 emit entries) | 2,944 packets, 78,139 checks, 0 errors |
@@ -240,22 +256,42 @@ pass under the same gate rule:
 | Parser engine (16 entries, 1 extraction) | 2,279 packets, none of two passes |
 
 `make gate-top` puts one stage's synthesized netlist in place of that stage's
-RTL in a top-level test, with the rest of the block in RTL, from unknown
-state through reset. With the current netlist of stages 1 to 11 (1,268,374
-cells) in stage 2, which holds the IPv4 route table, `top_l2l3` passed: 3,000
-packets compared with no mismatch and every control output known in all
-14,944 clocks after reset (557 s on a loaded machine). An earlier run with the stateful ALU's
-netlist in stage 0 passed as well (494 s, 2.3 GB). The whole
-block at gate level, about 18 million cells, has not been simulated.
+RTL in a top-level test, with the rest of the block in RTL, from unknown state
+through reset. With the netlist of stages 1 to 11 (1,268,374 cells) in
+stage 2, which holds the IPv4 route table, `top_l2l3` passed: 3,000 packets
+compared with no mismatch and every control output known in all 14,944 clocks
+after reset (557 s on a loaded machine). An earlier run with the stateful
+ALU's netlist in stage 0 passed as well (494 s, 2.3 GB). The whole block at
+gate level, about 18 million cells, has not been simulated. That stage run was
+on release 1.0; the rule now reaches the stages through the pipeline core and
+has not been run again with a stage netlist, because the stage step of `make
+synth` was not run again (the stage RTL is unchanged).
+
+`make gate-top GATE_TOP=pzl_egress_top` puts the routed netlist of the
+egress admission in place of that unit's RTL in the egress block and runs
+`top_egress` (37,958 clocks: the intrinsic and copy checks, then the
+20,000-header throughput target) from unknown state. It passed, with every
+control output of the egress top known in all 37,958 clocks after reset
+(116 s). The ingress admission's netlist in `top_l2l3` passed the same way
+(its synthesized netlist, 14,944 clocks, 151 s).
 
 ## Known issues
 
-This is release 1.0. Every feature of the requirements is in the RTL, and
-every target has run on the current RTL: the full `make regress` (152 of 152
-passed, in parts), `make lint elab test coverage formal mutants` from a clean
-clone on eight and on two cores, and `make synth`, `make pnr` and `make gate`
-from another (see Measured results). No known data corruption or hang
-remains open, and no test is listed as failing.
+This is release 1.0 of the ingress block. Every feature of the requirements'
+first release is in the RTL, and every target has run on the RTL of release
+1.0: the full `make regress` (152 of 152 passed, in parts), `make lint elab
+test coverage formal mutants` from a clean clone on eight and on two cores,
+and `make synth`, `make pnr` and `make gate` from another (see Measured
+results). No known data corruption or hang remains open, and no test is
+listed as failing.
+
+The egress block is in the RTL with its tests, and every test of the CI list
+passes on the current RTL, but it is not yet marked as a release, because
+the full `make regress` has not run on the current RTL and the CI run does
+not yet meet its budgets (below). Of the full list, only the tests that this
+work added or changed were run on the current RTL (see the test plan's
+Egress tests). The ingress tests of the full list that are not in the CI
+list last ran on the RTL of release 1.0.
 
 Targets not met:
 - The requirements aim the CI run at half an hour. On eight cores it takes
@@ -309,6 +345,21 @@ Checks that are partial:
   benches leaving out what the test plan lists, and one stage netlist in a
   top-level test. The parser engine's gate run had no packet of two passes.
   The whole block at gate level, about 18 million cells, has not run.
+- `top_egress` checks the stateful ALU outputs and meter colours of the
+  egress only against the reference model (its second monitor, which uses no
+  model, checks the intrinsic bytes, the meter time, `drop`, the copy
+  handling and the metadata fields). Its targets are measured in deep mode,
+  so the egress latency in shallow mode (136) is not measured, and in its
+  mixed phase the transmit side never runs out of credits.
+- `top_system` runs one table in stage 0 of each block, with no table
+  writes under traffic, bad headers, resets or digests, and its egress
+  program writes the kind of copy into the header without treating mirror
+  copies apart (`top_egress` does).
+- No mutant row lies on a line that only an egress top-level test reaches:
+  the egress top and the control unit's `ID` parameter hold no line that the
+  draw script's operators change. M109 (the ingress top's tie-off of the
+  egress fields) is proved equal by eqy on the whole top with its large
+  units as black boxes, which takes about five minutes of `make mutants`.
 - Coverage counts Verilator's line points, which cover procedural code only,
   and Verilator 5.052 counts no case arm or branch whose only statement is a
   `return` in a function, so such arms show as holes.
@@ -322,9 +373,15 @@ Weaknesses and limits:
   that the output budget assumes; this matters only where another unit's
   port feeds such a pin directly.
 - Thin synthesis margins: the meter alone has 1 ps on its refill path, the
-  parse entry store 2 ps, stages 1 to 11 9 ps inside a stateful ALU, and the rest
-  of the top 5 ps from a parser engine output that synthesis takes to arrive
-  at 0.4 of the period (it leaves a register at about 192 ps).
+  parse entry store 2 ps, stages 1 to 11 9 ps inside a stateful ALU, and the
+  rest of the ingress top 5.4 ps and of the egress top 0.6 ps, both from a
+  parser engine output that synthesis takes to arrive at 0.4 of the period
+  (it leaves a register at about 192 ps) into the parser's tail register.
+- The ingress build of the admission synthesizes to 17,043 cells where
+  release 1.0 gave 17,041, because its record is now formed through the
+  shared part of both directions. Its routed netlist is proved equal to the
+  current RTL, and the rest of the ingress top gives the same cell and
+  register counts as before.
 - The stage-to-stage figure uses no placed wires; the 200 ps allowance
   stands for them.
 - A packet sees one bank's whole ternary table because a bank is written
