@@ -136,7 +136,7 @@ load and the time of each target. The tools it calls are described in
 | Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,308 of 2,323 lines (99.4 %) and 598 of 605 branches (98.8 %) over the 71 runs of the CI list in Verilator (all but its checker-bound copy), the egress tests among them, all passing, and 29 of 29 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). From the clean-clone CI run of commit 23037e6 on six cores | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 102 rows: 94 killed, 7 proved equivalent by eqy (M11, M46, M52, M54, M70, M92, M102), 1 waived (M97, see Known issues) | `make mutants` (in `.ci/run`) |
 | Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | not measured on eight cores with the egress. On six cores (`taskset -c 2-7`), from a clean clone of commit 23037e6 with an empty `HOME`, while the two-core run below held the other two cores and two layout runs and a mutant row ran beside it: 48 minutes (2,863 s), lint 152 s, elab 8 s, test 852 s (72 passed), coverage 1,092 s (71 passed, the figures of the coverage row), formal 97 s (12 of 12 proved), mutants 662 s (98 killed, 8 proved, 1 waived, and M103 failed as "line gone", because formatting had joined its line; with the row following its line it is killed by `top_ternary_flip` in 44 s). Release 1.0 took 35 minutes (2,084 s) on eight cores | `.ci/run` under `taskset -c 2-7` |
-| Whole CI run limited to 2 cores | 105 minutes | 96 minutes (5,771 s) from a clean clone of commit c9b7045 under `taskset -c 0,1` with an empty `HOME`, all targets passing: lint 118 s, elab 3 s, test 1,286 s (67 passed), coverage 2,896 s (66 passed), formal 182 s (11 of 11 proved), mutants 1,286 s (94 killed, 7 proved, 1 waived). Other work ran on the remaining six cores, kept off these two | `.ci/run` under `taskset -c 0,1` |
+| Whole CI run limited to 2 cores | 105 minutes | not met: 131 minutes (7,848 s) from a clean clone of commit 23037e6 under `taskset -c 0,1` with an empty `HOME`: lint 311 s, elab 8 s, test 2,073 s (72 passed), coverage 3,034 s (71 passed), formal 264 s (12 of 12 proved), mutants 2,158 s (98 killed, 8 proved, 1 waived, M103 failed as "line gone" as in the six-core run). The six-core run, two layout runs and parts of `make regress` ran on the other cores for most of its length, and its test stage took 2,073 s where release 1.0 took 1,286 s. Release 1.0 took 96 minutes (5,771 s) | `.ci/run` under `taskset -c 0,1` |
 
 The stage, parser engine and parse entry store rows come from one
 `make synth` in a clean clone of commit 3481f4b (exit status 0, 3,470 s,
@@ -170,6 +170,14 @@ the first part because the bench took the new `TERN_RANGE` offset as an
 unused one; with the bench corrected they passed in the last part, beside
 the ternary benches with their region phases for the reduced block. The
 parts ran beside other work, so their wall times are not given.
+
+On the current RTL, `make regress` has run in part: 122 of the 162 tests of
+the full list passed (the 72 of the CI list in the CI runs above, and 50
+more in three runs of lists given to `make regress`), with none failing.
+The other 40, ingress tests and checker-bound copies whose RTL and
+testbench code this work did not change beyond the pipeline core's level
+of hierarchy, last passed on release 1.0; their names are in the test
+plan's Egress tests.
 
 ## Layout
 
@@ -288,16 +296,22 @@ listed as failing.
 The egress block is in the RTL with its tests, and every test of the CI list
 passes on the current RTL, but it is not yet marked as a release, because
 the full `make regress` has not run on the current RTL and the CI run does
-not yet meet its budgets (below). Of the full list, only the tests that this
-work added or changed were run on the current RTL (see the test plan's
-Egress tests). The ingress tests of the full list that are not in the CI
-list last ran on the RTL of release 1.0.
+not yet meet its budgets (below). Of the full list, 122 of 162 tests passed on
+the current RTL and 40 were not run (see Measured results).
 
 Targets not met:
-- The requirements aim the CI run at half an hour. On eight cores it takes
-  35 minutes (2,084 s), within the project's budget of 45 minutes for this
-  machine, and on two cores 96 minutes (5,771 s) against 105, but past the
-  aim.
+- The CI budgets. With the egress, `.ci/run` took 131 minutes (7,848 s) on
+  two cores against 105, and 48 minutes on six cores against the 45 minutes
+  set for eight; both ran at once beside other work (see Measured
+  results), and neither has been measured alone. What the egress adds, in
+  processor time: lint two Verilator builds (lint took 311 s on two cores
+  against 118 s), elab 5 s, test 590 s (`top_system` 248 s,
+  `top_egress_reset` 191 s, `top_egress` 149 s, `ingress_egress` 2 s) less
+  158 s for the CI length of `top_ternary_flip`, coverage about 700 s (the
+  egress and system bench builds 285 s with the shared blocks taken from the
+  compiler cache, their runs 415 s) less about 600 s saved by the Verilator
+  build settings, formal 26 s, and mutants about 245 s, nearly all of it
+  M109's proof. The requirements aim the run at half an hour.
 
 Checks that are partial:
 - The ternary block is proved at 4 entries and the parser at 2 engines and
