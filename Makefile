@@ -31,7 +31,9 @@ test_top = $(word 2,$(TEST.$(1)))
 test_seed = $(word 3,$(TEST.$(1)))
 test_extra = $(wordlist 4,$(words $(TEST.$(1))),$(TEST.$(1)))
 
-VERILATOR_LINT = verilator --lint-only -Wall --top-module $(1) rtl/lint_waivers.vlt
+# Verilator runs its optimizer in lint too. Its DFG passes report nothing and took half of
+# each lint job's time, so they are turned off.
+VERILATOR_LINT = verilator --lint-only -Wall -fno-dfg --top-module $(1) rtl/lint_waivers.vlt
 SLANG_LINT = slang -q --error-limit 0 --top $(1)
 MACRO_BUILD = +define+PZL_RAM_MACROS -f rtl/mem/macro_models.f
 
