@@ -2132,13 +2132,25 @@ Every TM field is sampled with the header, in the clock of its handshake.
 
 A packet as queued is the ingress's edited header (``emitted_len`` bytes of
 ``o_tm_hdr``) followed by the original packet from byte ``payload_off`` of
-the ingress word. The TM never queues a packet whose queued length,
-``emitted_len + pkt_len - payload_off`` of the ingress word, is above
-16,383 bytes. It drops such a packet at enqueue, with all its copies, so
-``i_hdr_pkt_len`` never wraps. The transmit side sends ``o_tx_hdr_len``
-bytes of ``o_tx_hdr`` followed by the packet as queued from byte
-``payload_off`` of ``o_tx_meta``, and frees the packet without sending it
-when ``drop`` is set.
+the ingress word, or by nothing where ``payload_off`` is at or past its end.
+The TM counts the original packet's bytes as it holds them, not from the
+word's ``pkt_len``, which a program can change. The TM never queues a packet
+whose queued length is above 16,383 bytes. It drops such a packet at
+enqueue, with all its copies, so ``i_hdr_pkt_len`` never wraps. The
+transmit side sends ``o_tx_hdr_len`` bytes of ``o_tx_hdr`` followed by the
+packet as queued from byte ``payload_off`` of ``o_tx_meta``, and frees the
+packet without sending it when ``drop`` is set. The length sent is not
+bounded by 16,383 bytes, because the egress header may be longer than the
+bytes it replaces (at most 256 + 16,383 bytes). ``pkt_len`` of
+``o_tx_meta`` is the queued length, ``i_hdr_pkt_len``, unless a program
+changes it.
+
+When the egress block alone is reset, the headers accepted from the TM and
+not yet handed to the transmit side are lost. The transmit side pairs
+headers with queued packets by order, so the TM and the transmit side must
+then discard every packet dequeued and not yet transmitted, and the transmit
+side grants credits again only for places that are free, as the TM does
+after an ingress reset.
 
 Egress admission
 ----------------
@@ -2199,8 +2211,8 @@ containers. Only the admitted containers above and the parser containers are
 valid on a header that breaks the interface rules, which is not parsed,
 exactly as on the ingress.
 
-Containers W48 to W55, W60, W61, H81 to H85, B58 and B59 have no fixed
-meaning on the ingress, where programs may use them freely. The package
+Containers W60, W61, H81 to H85, B58 and B59 have no fixed meaning on the
+ingress, where programs may use them freely. The package
 ``pzl_phv_pkg`` names the egress ones.
 
 Egress identity

@@ -180,7 +180,7 @@ module pzl_core
   assign stage_bus[0].next_d6  = parser_out.next_table;
   assign stage_bus[0].next_d8  = parser_out.next_table;
 
-  // one build for stages 1 to 11, told apart by the tied index
+  // stage 0 is a build of its own; stages 1 to 11 share one, told apart by the tied index
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_stage
     localparam logic [STAGE_IDX_W-1:0] INDEX = STAGE_IDX_W'(s);
 
