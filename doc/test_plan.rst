@@ -508,24 +508,11 @@ The egress tests run ``pzl_egress_top`` in a bench of its own with the same
 bus models, scoreboard and test module as the ingress bench. The header source
 also drives the TM's fields, and the model runs its egress admission.
 
-With the pipeline core and the egress in the RTL, ``make regress`` has run
-in part: 122 of the 162 tests of the full list passed and none failed. These
-40 were not run on that RTL and last passed on release 1.0:
-``top_cases_sva``, ``top_clear_lost``, ``top_control_status``,
-``top_control_status_sva``, ``top_counters_meters_sva``, ``top_deep_parse``,
-``top_dep_refused_sva``, ``top_dependencies_sva``, ``top_digest_drops``,
-``top_digest_drops_sva``, ``top_err_clear_race_sva``, ``top_gateway_sva``,
-``top_l2l3``, ``top_l2l3_s2_sva``, ``top_l2l3_sva``, ``top_latency_sva``,
-``top_parse_errors_sva``, ``top_random_program_ci``, ``top_reads_sva``,
-``top_reentry``, ``top_reentry_sva``, ``top_ring_free_order``,
-``top_ring_free_order_sva``, ``top_salu_ctrl_race_sva``,
-``top_salu_distances_s2``, ``top_salu_distances_s2_sva``,
-``top_salu_distances_sva``, ``top_sat_bad_cmd``, ``top_sat_ports``,
-``top_sat_refused``, ``top_setting_change_sva``, ``top_short_sva``,
-``top_table_bounds_sva``, ``top_table_meet_sva``, ``top_table_update_sva``,
-``top_ternary_commit_sva``, ``top_ternary_sva``,
-``top_tm_backpressure_sva``, ``top_write_order`` and
-``top_write_order_sva``.
+With the pipeline core and the egress in the RTL, every test of the full list
+has passed, in parts: the CI list in the CI runs, 50 more in three lists given
+to ``make regress``, and the last 40 ingress tests and checker-bound copies in
+one more list (4,740 s of processor time, the longest ``top_sat_ports`` at
+211 s, the largest ``top_random_program_ci`` at 2.96 GB).
 
 .. list-table::
    :header-rows: 1

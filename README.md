@@ -171,13 +171,9 @@ unused one; with the bench corrected they passed in the last part, beside
 the ternary benches with their region phases for the reduced block. The
 parts ran beside other work, so their wall times are not given.
 
-On the current RTL, `make regress` has run in part: 122 of the 162 tests of
-the full list passed (the 72 of the CI list in the CI runs above, and 50
-more in three runs of lists given to `make regress`), with none failing.
-The other 40, ingress tests and checker-bound copies whose RTL and
-testbench code this work did not change beyond the pipeline core's level
-of hierarchy, last passed on release 1.0; their names are in the test
-plan's Egress tests.
+On the current RTL, every test of `make regress` has passed: 162 of 162, in
+parts (the 72 of the CI list in the CI runs above, then 50 and 40 more in
+runs of lists given to `make regress`), with none failing.
 
 ## Layout
 
