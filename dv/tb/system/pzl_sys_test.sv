@@ -23,6 +23,30 @@ module pzl_sys_test
   localparam int unsigned MissResource = 5;
   localparam bit [15:0] PushedVid = 16'h0ABC;
 
+  // later tables: a ternary and an exact table in each block, in stages apart
+  localparam int unsigned IngressTernStage = 3;
+  localparam int unsigned IngressExactStage = 6;
+  localparam int unsigned EgressTernStage = 2;
+  localparam int unsigned EgressExactStage = 7;
+  localparam bit [4:0] ActRoute = 5'd2;
+  localparam bit [4:0] ActDrop = 5'd3;
+  localparam bit [4:0] ActMcast = 5'd4;
+  localparam bit [4:0] ActMirror = 5'd5;
+  localparam int unsigned TernMcastGroup = 2;
+  localparam int unsigned TernMirrorSession = 2;
+  localparam bit [RID_W-1:0] DroppedRid = 16'h0201;
+
+  // routes of the ingress exact table, and addresses the egress exact table drops
+  localparam bit [31:0] RouteBase = 32'h0A01_0000;
+  localparam int unsigned RouteCount = 12;
+  localparam int unsigned RouteAdBase = 16;
+  localparam bit [31:0] BlockedBase = 32'h0A02_0000;
+  localparam int unsigned BlockedCount = 4;
+
+  // route ports avoid the mirror sessions' ports, so that no route makes a mirror copy share
+  // its original's port
+  localparam int unsigned RoutePorts[4] = '{1, 2, 4, 5};
+
   string       test_name = "system";
   int unsigned seed = 1;
   longint      test_errors = 0;
@@ -36,6 +60,20 @@ module pzl_sys_test
   // packets planned of each kind
   int unsigned planned_oversize = 0;
   int unsigned planned_same_port_mirror = 0;
+  int unsigned planned_routed = 0;
+  int unsigned planned_tern[3] = '{default: 0};
+  int unsigned planned_blocked = 0;
+
+  // the exact tables as software holds them
+  typedef struct {
+    bit [PORT_W-1:0]  port;
+    bit [QUEUE_W-1:0] queue;
+  } route_t;
+
+  pzl_cuckoo   route_table;
+  pzl_cuckoo   blocked_table;
+  route_t      routes          [bit [31:0]];
+  bit          blocked         [bit [31:0]];
 
   function automatic void expect_that(bit ok, string msg);
     test_checks++;
@@ -181,18 +219,138 @@ module pzl_sys_test
   // every packet misses the empty exact table of the stage and runs the miss action, which
   // counts and meters it on one resource
   function automatic void miss_stage_prog(inout prog_t prog, input vliw_slot_t slots[NUM_CONT],
-                                          input bit [AD_W-1:0] ad);
+                                          input bit [AD_W-1:0] ad, input int unsigned next);
     int unsigned conts[$];
     stage_cfg_t  cfg;
     mac_key(conts);
-    cfg = exact_cfg(conts, 32'h5EED_0001, TABLE_END, TABLE_END, ActMiss);
+    cfg = exact_cfg(conts, 32'h5EED_0001, 4'(next), 4'(next), ActMiss);
     cfg.miss_ad_addr = MissAdRow;
     cfg.miss_res_idx = MissResource;
     stage_cfg_prog(prog, ProgStage, cfg);
     prog.push_back(reg_item(stage_addr(ProgStage, SREG_ACTION_MAP), 32'h0000_C000));
-    prog.push_back(flip_item(12'(1 << ProgStage)));
     instr_prog(prog, ProgStage, ActMiss, slots);
     ad_prog(prog, ProgStage, MissAdRow, ad);
+  endfunction
+
+  // a ternary table on one container; its entries go in with the table
+  function automatic void tern_stage_prog(inout prog_t prog, input int unsigned stage,
+                                          input int unsigned cont, input int unsigned next);
+    int unsigned                                    conts  [$];
+    int unsigned                                    length;
+    bit          [PHV_BYTE_IDX_W-1:0] sel    [EXACT_KEY_BYTES];
+    conts = '{cont};
+    key_select(conts, length, sel);
+    prog.push_back(reg_item(stage_addr(stage, SREG_TABLE_CTRL), {29'h0, MATCH_TERNARY, 1'b1}));
+    prog.push_back(reg_item(stage_addr(stage, SREG_TERN_KEY), 32'(length)));
+    prog.push_back(reg_item(stage_addr(stage, SREG_NEXT_TABLE), {24'h0, 4'(next), 4'(next)}));
+    prog.push_back(reg_item(stage_addr(stage, SREG_MISS_ACTION), 32'h0));
+    for (int j = 0; j < length; j++)
+    prog.push_back(reg_item(stage_addr(stage, SREG_TERN_KEY_SEL + 12'(4 * j)), 32'(sel[j])));
+  endfunction
+
+  function automatic void tern_entry_prog(inout prog_t prog, input int unsigned stage,
+                                          input int unsigned index, input bit [15:0] value,
+                                          input bit [15:0] mask, input bit [4:0] action);
+    tern_entry_t e;
+    e = '0;
+    e.value = TERN_W'(value);
+    e.mask = TERN_W'(mask);
+    e.act.valid = 1'b1;
+    e.act.action = action;
+    prog.push_back(cmd_item(OP_WRITE, stage, TBL_TCAM, index, CTRL_DATA_BITS'(e), 12));
+  endfunction
+
+  function automatic stage_cfg_t exact_stage_cfg(int unsigned next);
+    int unsigned conts[$];
+    ipv4_key(conts);
+    return exact_cfg(conts, 32'h5EED_0002, 4'(next), 4'(next), 5'd0);
+  endfunction
+
+  function automatic void one_slot_prog(inout prog_t prog, input int unsigned stage,
+                                        input bit [4:0] action, input int unsigned cont,
+                                        input vliw_slot_t slot);
+    vliw_slot_t slots[NUM_CONT];
+    foreach (slots[c]) slots[c] = '0;
+    slots[cont] = slot;
+    instr_prog(prog, stage, action, slots);
+  endfunction
+
+  function automatic vliw_slot_t drop_slot();
+    return vliw_slot(VOP_OR, BSRC_IMM, 0, 16'(1 << FLAG_DROP_BIT), group_index(C_FLAGS));
+  endfunction
+
+  // port in action-data half 0 and queue in byte 2
+  function automatic bit [AD_W-1:0] route_ad(route_t r);
+    bit [AD_W-1:0] ad;
+    ad = '0;
+    ad[15:0] = 16'(r.port);
+    ad[23:16] = 8'(r.queue);
+    return ad;
+  endfunction
+
+  function automatic void route_prog(inout prog_t prog, input int unsigned index,
+                                     input route_t r);
+    bit [31:0] addr;
+    addr = RouteBase + 32'(index);
+    ad_prog(prog, IngressExactStage, RouteAdBase + index, route_ad(r));
+    void'(route_table.insert(prog, EXACT_KEY_W'(addr), ActRoute, AD_ADDR_W'(RouteAdBase + index), 0
+          ));
+    routes[addr] = r;
+  endfunction
+
+  // ingress tables past stage 0: the ternary table on the UDP destination port's high byte
+  // drops, multicasts or mirrors, and the exact table on the IPv4 destination picks port and
+  // queue
+  function automatic void ingress_tables_prog(inout prog_t prog);
+    vliw_slot_t slots[NUM_CONT];
+    tern_stage_prog(prog, IngressTernStage, C_UDP_DPORT, IngressExactStage);
+    stage_cfg_prog(prog, IngressExactStage, exact_stage_cfg(TABLE_END));
+    prog.push_back(flip_item(12'((1 << ProgStage) | (1 << IngressTernStage) |
+                                 (1 << IngressExactStage))));
+
+    one_slot_prog(prog, IngressTernStage, ActDrop, C_FLAGS, drop_slot());
+    one_slot_prog(prog, IngressTernStage, ActMcast, C_MCAST,
+                  vliw_slot(VOP_SET, BSRC_IMM, 0, 16'(TernMcastGroup)));
+    one_slot_prog(prog, IngressTernStage, ActMirror, C_MIRROR,
+                  vliw_slot(VOP_SET, BSRC_IMM, 0, 16'(TernMirrorSession)));
+    tern_entry_prog(prog, IngressTernStage, 0, 16'hD000, 16'hFF00, ActDrop);
+    tern_entry_prog(prog, IngressTernStage, 1, 16'hD200, 16'hFE00, ActMcast);
+    tern_entry_prog(prog, IngressTernStage, 2, 16'hD000, 16'hF000, ActMirror);
+
+    foreach (slots[c]) slots[c] = '0;
+    slots[C_EGRESS_PORT] = vliw_slot(VOP_SET, BSRC_ACTION_DATA, 0);
+    slots[C_QUEUE] = vliw_slot(VOP_SET, BSRC_ACTION_DATA, 2);
+    instr_prog(prog, IngressExactStage, ActRoute, slots);
+    route_table = new(IngressExactStage, exact_stage_cfg(TABLE_END));
+    for (int i = 0; i < RouteCount; i++) begin
+      route_t r;
+      r.port  = PORT_W'(route_port(i));
+      r.queue = QUEUE_W'($urandom_range(TM_QUEUES - 1, 0));
+      route_prog(prog, i, r);
+    end
+  endfunction
+
+  // egress tables past stage 0: the ternary table drops one replication id and the exact
+  // table drops a few IPv4 destinations
+  function automatic void egress_tables_prog(inout prog_t prog);
+    tern_stage_prog(prog, EgressTernStage, C_RID, EgressExactStage);
+    stage_cfg_prog(prog, EgressExactStage, exact_stage_cfg(TABLE_END));
+    prog.push_back(flip_item(12'((1 << ProgStage) | (1 << EgressTernStage) |
+                                 (1 << EgressExactStage))));
+
+    one_slot_prog(prog, EgressTernStage, ActDrop, C_FLAGS, drop_slot());
+    tern_entry_prog(prog, EgressTernStage, 0, 16'(DroppedRid), 16'hFFFF, ActDrop);
+
+    one_slot_prog(prog, EgressExactStage, ActDrop, C_FLAGS, drop_slot());
+    blocked_table = new(EgressExactStage, exact_stage_cfg(TABLE_END));
+    for (int i = 0; i < BlockedCount; i++) begin
+      void'(blocked_table.insert(prog, EXACT_KEY_W'(BlockedBase + 32'(i)), ActDrop, 0, 0));
+      blocked[BlockedBase+32'(i)] = 1'b1;
+    end
+  endfunction
+
+  function automatic int unsigned route_port(int unsigned index);
+    return RoutePorts[(index*7+$urandom_range(3, 0))%4];
   endfunction
 
   // a VLAN tag pushed on every packet, and the TM's decisions taken from header fields
@@ -217,7 +375,8 @@ module pzl_sys_test
     slots[W_BASE+51] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_TS_LO));
     ad = '0;
     ad[31:0] = 32'hB21D_6E00;
-    miss_stage_prog(prog, slots, ad);
+    miss_stage_prog(prog, slots, ad, IngressTernStage);
+    ingress_tables_prog(prog);
   endfunction
 
   // the egress intrinsic containers written into the header and the user words, and a drop
@@ -245,7 +404,8 @@ module pzl_sys_test
     slots[W_BASE+51] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_MTIME_LO));
     slots[W_BASE+52] = vliw_slot(VOP_ADD, BSRC_IMM, 0, 16'h1, 48);
     slots[W_BASE+53] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, 50);
-    miss_stage_prog(prog, slots, '0);
+    miss_stage_prog(prog, slots, '0, EgressTernStage);
+    egress_tables_prog(prog);
   endfunction
 
   // the TM's groups and sessions; session 1 sends to the port that its originals mostly use
@@ -281,6 +441,54 @@ module pzl_sys_test
     return $urandom_range(MAX_QUEUED_LEN, 16370);
   endfunction
 
+  // what the programs decide for a packet, from the stimulus and the tables as software holds
+  // them
+  typedef struct {
+    bit [PORT_W-1:0]  port;
+    bit [QUEUE_W-1:0] queue;
+    bit [15:0]        mcast;
+    bit [15:0]        mirror;
+    bit               drop;
+    int               tern_hit;
+    bit               routed;
+  } decision_t;
+
+  function automatic decision_t ingress_decision(byte unsigned bytes[$]);
+    decision_t       d;
+    bit        [7:0] high;
+    bit        [31:0] dst;
+    d.port = PORT_W'(bytes[35] & 8'h07);
+    d.queue = QUEUE_W'(bytes[15] & 8'h03);
+    d.mcast = 16'(bytes[37] & 8'h03);
+    d.mirror = 16'(bytes[19] & 8'h03);
+    d.drop = bytes[22][0];
+    d.tern_hit = -1;
+    d.routed = 1'b0;
+    high = bytes[36];
+    if (high == 8'hD0) begin
+      d.drop = 1'b1;
+      d.tern_hit = 0;
+    end else if ((high & 8'hFE) == 8'hD2) begin
+      d.mcast = 16'(TernMcastGroup);
+      d.tern_hit = 1;
+    end else if ((high & 8'hF0) == 8'hD0) begin
+      d.mirror = 16'(TernMirrorSession);
+      d.tern_hit = 2;
+    end
+    dst = bytes32(bytes, 30);
+    if (routes.exists(dst)) begin
+      d.port = routes[dst].port;
+      d.queue = routes[dst].queue;
+      d.routed = 1'b1;
+    end
+    return d;
+  endfunction
+
+  // a packet queued by the ingress, dropped by the egress
+  function automatic bit egress_drop(tm_copy_t c, byte unsigned queued[$]);
+    return queued[26][1] || c.rid == DroppedRid || blocked.exists(bytes32(queued, 34));
+  endfunction
+
   task automatic send_packet();
     byte unsigned       bytes   [$];
     hdr_in_t            h;
@@ -290,6 +498,10 @@ module pzl_sys_test
     int unsigned        group;
     bit           [7:0] ttl;
     bit           [7:0] tos;
+    bit           [7:0] dport_high;
+    bit           [31:0] dst;
+    decision_t          d;
+    int unsigned        pick;
     length = draw_length();
     session = ($urandom_range(99, 0) < 30) ? $urandom_range(3, 1) : 0;
     group = ($urandom_range(99, 0) < 20) ? $urandom_range(3, 1) : 0;
@@ -299,10 +511,14 @@ module pzl_sys_test
     if ($urandom_range(99, 0) < 5) ttl[0] = 1'b1;
     if ($urandom_range(99, 0) < 6) ttl[1] = 1'b1;
     tos = 8'($urandom);
-    if (!ttl[0] && length + 4 > MAX_QUEUED_LEN) planned_oversize++;
-    if (!ttl[0] && length + 4 <= MAX_QUEUED_LEN && session != 0 && group == 0 &&
-        port == SessionPorts[session])
-      planned_same_port_mirror++;
+
+    // destinations: routes, addresses the egress drops, others
+    pick = $urandom_range(99, 0);
+    if (pick < 30) dst = RouteBase + 32'($urandom_range(RouteCount - 1, 0));
+    else if (pick < 34) dst = BlockedBase + 32'($urandom_range(BlockedCount - 1, 0));
+    else dst = {8'd192, 8'd168, 16'($urandom)};
+    dport_high = 8'($urandom);
+    if ($urandom_range(99, 0) < 12) dport_high = 8'hD0 | 8'($urandom_range(15, 0));
 
     // ethernet, ipv4 and udp headers, then the payload
     repeat (6) bytes.push_back(8'($urandom));
@@ -319,15 +535,25 @@ module pzl_sys_test
     bytes.push_back(8'h00);
     bytes.push_back(ttl);
     bytes.push_back(8'd17);
-    repeat (10) bytes.push_back(8'($urandom));
+    repeat (6) bytes.push_back(8'($urandom));
+    for (int i = 3; i >= 0; i--) bytes.push_back(dst[8*i+:8]);
     bytes.push_back(8'($urandom));
     bytes.push_back(8'({$urandom_range(31, 0), 3'(port)}));
-    bytes.push_back(8'($urandom));
+    bytes.push_back(dport_high);
     bytes.push_back(8'({$urandom_range(63, 0), 2'(group)}));
     bytes.push_back(8'((length - 34) >> 8));
     bytes.push_back(8'(length - 34));
     repeat (2) bytes.push_back(8'($urandom));
     while (bytes.size() < length) bytes.push_back(8'($urandom));
+
+    d = ingress_decision(bytes);
+    if (!d.drop && length + 4 > MAX_QUEUED_LEN) planned_oversize++;
+    if (!d.drop && length + 4 <= MAX_QUEUED_LEN && d.mirror != 0 && d.mcast == 0 &&
+        d.port == SessionPorts[d.mirror])
+      planned_same_port_mirror++;
+    if (d.routed) planned_routed++;
+    if (d.tern_hit >= 0) planned_tern[d.tern_hit]++;
+    if (blocked.exists(dst)) planned_blocked++;
 
     h = '{default: '0};
     for (int i = 0; i < HDR_BYTES && i < length; i++) h.data[8*i+:8] = bytes[i];
@@ -343,8 +569,8 @@ module pzl_sys_test
     sent++;
   endtask
 
-  // Both programs are fixed, so what they do to each packet follows from the stimulus and the
-  // TM's record of the copy alone. These checks use neither model.
+  // What both programs do to each packet follows from the stimulus, the tables as the test wrote
+  // them and the TM's record of the copy. These checks use neither model.
 
   longint stimulus_checks = 0;
   longint stimulus_errors = 0;
@@ -367,8 +593,9 @@ module pzl_sys_test
 
   // ingress: a VLAN tag pushed after the source MAC, the TM's decisions from header fields
   function automatic void check_ingress(block_out_t o, byte unsigned original[$]);
-    tm_meta_t word;
-    string    what;
+    tm_meta_t  word;
+    string     what;
+    decision_t d;
     word = tm_meta_t'(o.seen.meta);
     what = $sformatf("ingress packet %0d:", o.seq);
     stimulus_check(
@@ -394,15 +621,16 @@ module pzl_sys_test
       stimulus_check(o.seen.hdr[8*(i+4)+:8] == original[i], $sformatf(
                      "%s header byte %0d moved to %0d", what, i, i + 4));
     end
-    stimulus_check(word.egress_port == PORT_W'(original[35] & 8'h07), $sformatf(
-                   "%s egress_port %0d", what, word.egress_port));
-    stimulus_check(word.egress_queue == (original[15] & 8'h03), $sformatf(
-                   "%s egress_queue %0d", what, word.egress_queue));
-    stimulus_check(word.mcast == 16'(original[37] & 8'h03), $sformatf(
-                   "%s mcast %0d", what, word.mcast));
-    stimulus_check(word.mirror == 16'(original[19] & 8'h03), $sformatf(
-                   "%s mirror %0d", what, word.mirror));
-    stimulus_check(word.drop == original[22][0], $sformatf("%s drop %0d", what, word.drop));
+    d = ingress_decision(original);
+    stimulus_check(word.egress_port == d.port, $sformatf(
+                   "%s egress_port %0d, expected %0d", what, word.egress_port, d.port));
+    stimulus_check(word.egress_queue == d.queue, $sformatf(
+                   "%s egress_queue %0d, expected %0d", what, word.egress_queue, d.queue));
+    stimulus_check(word.mcast == d.mcast, $sformatf(
+                   "%s mcast %0d, expected %0d", what, word.mcast, d.mcast));
+    stimulus_check(word.mirror == d.mirror, $sformatf(
+                   "%s mirror %0d, expected %0d", what, word.mirror, d.mirror));
+    stimulus_check(word.drop == d.drop, $sformatf("%s drop %0d", what, word.drop));
     stimulus_check(
         word.in_port == o.hdr.port && word.pkt_len == PKT_LEN_W'(original.size()) &&
                    word.timestamp == o.hdr.timestamp,
@@ -422,7 +650,7 @@ module pzl_sys_test
     ingress_word = tm_meta_t'(p.meta);
     queued_len = 16'(p.bytes.size());
     what = $sformatf("egress packet %0d (copy %0d of packet %0d):", o.seq, c.copy, c.packet);
-    stimulus_check(word.drop == p.bytes[26][1], $sformatf("%s drop %0d", what, word.drop));
+    stimulus_check(word.drop == egress_drop(c, p.bytes), $sformatf("%s drop %0d", what, word.drop));
     stimulus_check(
         word.egress_port == c.port && word.egress_queue == c.queue &&
                    word.mcast == ingress_word.mcast && word.mirror == ingress_word.mirror &&
@@ -750,6 +978,12 @@ module pzl_sys_test
                   tb.u_tm.same_port_mirrors > 0,
           "multicast and mirror copies");
     end
+    if (packets >= 200) begin
+      expect_that(planned_routed != 0, "no packet routed by the ingress exact table");
+      expect_that(planned_blocked != 0, "no packet to an address that the egress drops");
+      foreach (planned_tern[i])
+      expect_that(planned_tern[i] != 0, $sformatf("no packet for ternary entry %0d", i));
+    end
     if ($test$plusargs("time_wrap"))
       expect_that(tb.u_tm.now(tb.cycle) < tb.u_tm.time_base, "time stamps never wrapped");
     expect_that(rows_nonzero >= 4, $sformatf("%0d register rows hold state", rows_nonzero));
@@ -769,6 +1003,9 @@ module pzl_sys_test
         "test: egress compared %0d, latency %0d..%0d, transmitted %0d (%0d bytes), egress drops %0d",
         tb.u_sb_egress.compared, tb.u_sb_egress.lat_min, tb.u_sb_egress.lat_max,
         tb.u_tm.transmitted, tb.u_tm.wire_bytes, tb.u_tm.egress_drops);
+    $display(
+        "test: planned %0d routed, %0d ternary drops, %0d ternary multicasts, %0d ternary mirrors, %0d to egress-dropped addresses",
+        planned_routed, planned_tern[0], planned_tern[1], planned_tern[2], planned_blocked);
     $display("test: %0d register rows compared, %0d hold state, %0d differ, %0d rows read back",
              rows_compared, rows_nonzero, rows_bad, touched_reads);
 
