@@ -39,6 +39,12 @@ module pzl_sys_test
   // routes of the ingress exact table, and addresses the egress exact table drops
   localparam bit [31:0] RouteBase = 32'h0A01_0000;
   localparam int unsigned RouteCount = 12;
+
+  // routes from RouteStatic on, and the addresses past the first RouteCount, are inserted,
+  // deleted or given new action data under traffic, as is one more address of the egress table
+  localparam int unsigned RouteStatic = 8;
+  localparam int unsigned RouteAddresses = 16;
+  localparam int unsigned ChurnEvery = 15;
   localparam int unsigned RouteAdBase = 16;
   localparam bit [31:0] BlockedBase = 32'h0A02_0000;
   localparam int unsigned BlockedCount = 4;
@@ -74,6 +80,12 @@ module pzl_sys_test
   pzl_cuckoo   blocked_table;
   route_t      routes          [bit [31:0]];
   bit          blocked         [bit [31:0]];
+
+  // addresses whose entries change under traffic; packets to them are checked against the
+  // models only, which apply each write at its place in the stream
+  bit          churned         [bit [31:0]];
+  int unsigned churn_ops       [4] = '{default: 0};
+  int unsigned planned_churned = 0;
 
   function automatic void expect_that(bit ok, string msg);
     test_checks++;
@@ -451,6 +463,7 @@ module pzl_sys_test
     bit               drop;
     int               tern_hit;
     bit               routed;
+    bit               settled;
   } decision_t;
 
   function automatic decision_t ingress_decision(byte unsigned bytes[$]);
@@ -464,6 +477,7 @@ module pzl_sys_test
     d.drop = bytes[22][0];
     d.tern_hit = -1;
     d.routed = 1'b0;
+    d.settled = 1'b1;
     high = bytes[36];
     if (high == 8'hD0) begin
       d.drop = 1'b1;
@@ -476,7 +490,9 @@ module pzl_sys_test
       d.tern_hit = 2;
     end
     dst = bytes32(bytes, 30);
-    if (routes.exists(dst)) begin
+    if (churned.exists(dst)) begin
+      d.settled = 1'b0;
+    end else if (routes.exists(dst)) begin
       d.port = routes[dst].port;
       d.queue = routes[dst].queue;
       d.routed = 1'b1;
@@ -487,6 +503,10 @@ module pzl_sys_test
   // a packet queued by the ingress, dropped by the egress
   function automatic bit egress_drop(tm_copy_t c, byte unsigned queued[$]);
     return queued[26][1] || c.rid == DroppedRid || blocked.exists(bytes32(queued, 34));
+  endfunction
+
+  function automatic bit egress_settled(byte unsigned queued[$]);
+    return !churned.exists(bytes32(queued, 34));
   endfunction
 
   task automatic send_packet();
@@ -514,9 +534,13 @@ module pzl_sys_test
 
     // destinations: routes, addresses the egress drops, others
     pick = $urandom_range(99, 0);
-    if (pick < 30) dst = RouteBase + 32'($urandom_range(RouteCount - 1, 0));
-    else if (pick < 34) dst = BlockedBase + 32'($urandom_range(BlockedCount - 1, 0));
+    if (pick < 30) dst = RouteBase + 32'($urandom_range(RouteAddresses - 1, 0));
+    else if (pick < 35) dst = BlockedBase + 32'($urandom_range(BlockedCount, 0));
     else dst = {8'd192, 8'd168, 16'($urandom)};
+
+    // a packet to a churned route keeps to the route ports whichever entry it meets, so that
+    // the mirror copies that share their original's port stay known
+    if (churned.exists(dst)) port = RoutePorts[$urandom_range(3, 0)];
     dport_high = 8'($urandom);
     if ($urandom_range(99, 0) < 12) dport_high = 8'hD0 | 8'($urandom_range(15, 0));
 
@@ -552,6 +576,7 @@ module pzl_sys_test
         d.port == SessionPorts[d.mirror])
       planned_same_port_mirror++;
     if (d.routed) planned_routed++;
+    if (!d.settled) planned_churned++;
     if (d.tern_hit >= 0) planned_tern[d.tern_hit]++;
     if (blocked.exists(dst)) planned_blocked++;
 
@@ -622,10 +647,12 @@ module pzl_sys_test
                      "%s header byte %0d moved to %0d", what, i, i + 4));
     end
     d = ingress_decision(original);
-    stimulus_check(word.egress_port == d.port, $sformatf(
-                   "%s egress_port %0d, expected %0d", what, word.egress_port, d.port));
-    stimulus_check(word.egress_queue == d.queue, $sformatf(
-                   "%s egress_queue %0d, expected %0d", what, word.egress_queue, d.queue));
+    if (d.settled) begin
+      stimulus_check(word.egress_port == d.port, $sformatf(
+                     "%s egress_port %0d, expected %0d", what, word.egress_port, d.port));
+      stimulus_check(word.egress_queue == d.queue, $sformatf(
+                     "%s egress_queue %0d, expected %0d", what, word.egress_queue, d.queue));
+    end
     stimulus_check(word.mcast == d.mcast, $sformatf(
                    "%s mcast %0d, expected %0d", what, word.mcast, d.mcast));
     stimulus_check(word.mirror == d.mirror, $sformatf(
@@ -650,7 +677,9 @@ module pzl_sys_test
     ingress_word = tm_meta_t'(p.meta);
     queued_len = 16'(p.bytes.size());
     what = $sformatf("egress packet %0d (copy %0d of packet %0d):", o.seq, c.copy, c.packet);
-    stimulus_check(word.drop == egress_drop(c, p.bytes), $sformatf("%s drop %0d", what, word.drop));
+    if (egress_settled(p.bytes))
+      stimulus_check(word.drop == egress_drop(c, p.bytes), $sformatf(
+                     "%s drop %0d", what, word.drop));
     stimulus_check(
         word.egress_port == c.port && word.egress_queue == c.queue &&
                    word.mcast == ingress_word.mcast && word.mirror == ingress_word.mirror &&
@@ -838,6 +867,75 @@ module pzl_sys_test
     end
   endtask
 
+  // table writes under traffic
+
+  // commands one at a time, as software waits for each before staging the next
+  task automatic issue(input int unsigned block, input prog_t prog);
+    /*verilator no_inline_task*/
+    reg_write_t writes[$];
+    prog_t      one;
+    foreach (prog[n]) begin
+      one = '{prog[n]};
+      writes.delete();
+      expand(one, writes);
+      foreach (writes[i]) wr(block, writes[i].addr, writes[i].data);
+      if (prog[n].kind == ITEM_CMD) wait_cmd_idle(block);
+    end
+  endtask
+
+  // one change: a route inserted, deleted or given new action data, or the extra egress
+  // address inserted or deleted
+  task automatic churn_once();
+    /*verilator no_inline_task*/
+    prog_t       prog;
+    int unsigned index;
+    bit   [31:0] addr;
+    route_t      r;
+    if ($urandom_range(3, 0) == 0) begin
+      addr = BlockedBase + 32'(BlockedCount);
+      if (blocked.exists(addr)) begin
+        void'(blocked_table.remove(prog, EXACT_KEY_W'(addr)));
+        blocked.delete(addr);
+      end else begin
+        void'(blocked_table.insert(prog, EXACT_KEY_W'(addr), ActDrop, 0, 0));
+        blocked[addr] = 1'b1;
+      end
+      issue(Egress, prog);
+      churn_ops[3]++;
+      return;
+    end
+    index = $urandom_range(RouteAddresses - 1, RouteStatic);
+    addr = RouteBase + 32'(index);
+    r.port = PORT_W'(route_port(index));
+    r.queue = QUEUE_W'($urandom_range(TM_QUEUES - 1, 0));
+    if (!routes.exists(addr)) begin
+      route_prog(prog, index, r);
+      churn_ops[0]++;
+    end else if ($urandom_range(1, 0) == 0) begin
+      void'(route_table.remove(prog, EXACT_KEY_W'(addr)));
+      routes.delete(addr);
+      churn_ops[1]++;
+    end else begin
+      ad_prog(prog, IngressExactStage, RouteAdBase + index, route_ad(r));
+      routes[addr] = r;
+      churn_ops[2]++;
+    end
+    issue(Ingress, prog);
+  endtask
+
+  task automatic churn(input int unsigned packets);
+    /*verilator no_inline_task*/
+    longint next = ChurnEvery;
+    while (sent < longint'(packets)) begin
+      if (sent >= next) begin
+        churn_once();
+        next = sent + ChurnEvery;
+      end else begin
+        @(posedge tb.clk);
+      end
+    end
+  endtask
+
   // run
 
   task automatic start_blocks();
@@ -931,13 +1029,18 @@ module pzl_sys_test
     tm_tables();
 
     start_blocks();
+    for (int i = RouteStatic; i < RouteAddresses; i++) churned[RouteBase+32'(i)] = 1'b1;
+    churned[BlockedBase+32'(BlockedCount)] = 1'b1;
     traffic_start = tb.cycle;
-    for (int unsigned i = 0; i < packets; i++) begin
-      send_packet();
-      // the dequeue side slows for a while, so that queues fill
-      if (i == packets / 3) tb.u_tm.deq_gap_pct = 85;
-      if (i == packets / 2) tb.u_tm.deq_gap_pct = 5;
-    end
+    fork
+      for (int unsigned i = 0; i < packets; i++) begin
+        send_packet();
+        // the dequeue side slows for a while, so that queues fill
+        if (i == packets / 3) tb.u_tm.deq_gap_pct = 85;
+        if (i == packets / 2) tb.u_tm.deq_gap_pct = 5;
+      end
+      churn(packets);
+    join
     drain(200000 + 200 * longint'(packets));
     $display("test: traffic took %0d clocks", tb.cycle - traffic_start);
 
@@ -983,6 +1086,9 @@ module pzl_sys_test
       expect_that(planned_blocked != 0, "no packet to an address that the egress drops");
       foreach (planned_tern[i])
       expect_that(planned_tern[i] != 0, $sformatf("no packet for ternary entry %0d", i));
+      foreach (churn_ops[i])
+      expect_that(churn_ops[i] != 0, $sformatf("no table change of kind %0d under traffic", i));
+      expect_that(planned_churned != 0, "no packet to a churned address");
     end
     if ($test$plusargs("time_wrap"))
       expect_that(tb.u_tm.now(tb.cycle) < tb.u_tm.time_base, "time stamps never wrapped");
@@ -1006,6 +1112,9 @@ module pzl_sys_test
     $display(
         "test: planned %0d routed, %0d ternary drops, %0d ternary multicasts, %0d ternary mirrors, %0d to egress-dropped addresses",
         planned_routed, planned_tern[0], planned_tern[1], planned_tern[2], planned_blocked);
+    $display(
+        "test: under traffic %0d route inserts, %0d deletes, %0d action-data changes, %0d egress table changes, %0d packets to churned addresses",
+        churn_ops[0], churn_ops[1], churn_ops[2], churn_ops[3], planned_churned);
     $display("test: %0d register rows compared, %0d hold state, %0d differ, %0d rows read back",
              rows_compared, rows_nonzero, rows_bad, touched_reads);
 
