@@ -56,6 +56,7 @@ module pzl_sys_sb
   sys_expected_t exp_q             [$];
   read_ret_t     read_q            [$];
   block_out_t    out_q             [$];
+  digest_rec_t   dig_q             [$];
 
   // counts since the last reset
   longint        accepted = 0;
@@ -118,6 +119,7 @@ module pzl_sys_sb
       accepted_q.delete();
       exp_q.delete();
       read_q.delete();
+      dig_q.delete();
     end else begin
       in_reset = 1'b0;
 
@@ -159,7 +161,10 @@ module pzl_sys_sb
             e.seq = a.seq;
             exp_q.push_back(e);
             pkts_in++;
-            if (d.valid) dig_expected++;
+            if (d.valid) begin
+              dig_expected++;
+              dig_q.push_back(d);
+            end
           end
         end
         SLOT_CTRL: begin

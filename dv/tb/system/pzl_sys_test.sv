@@ -45,6 +45,15 @@ module pzl_sys_test
   localparam int unsigned RouteStatic = 8;
   localparam int unsigned RouteAddresses = 16;
   localparam int unsigned ChurnEvery = 15;
+
+  // headers that break the interface rules, and the parser error they get
+  localparam int unsigned BadPct = 5;
+  localparam bit [7:0] ParseErrBadHdr = 8'd4;
+
+  // digest types: a routed packet in the ingress, a packet dropped by either egress table
+  localparam bit [7:0] DigestRoute = 8'd1;
+  localparam bit [7:0] DigestRid = 8'd2;
+  localparam bit [7:0] DigestBlocked = 8'd3;
   localparam int unsigned RouteAdBase = 16;
   localparam bit [31:0] BlockedBase = 32'h0A02_0000;
   localparam int unsigned BlockedCount = 4;
@@ -86,6 +95,10 @@ module pzl_sys_test
   bit          churned         [bit [31:0]];
   int unsigned churn_ops       [4] = '{default: 0};
   int unsigned planned_churned = 0;
+
+  // bad headers: byte count 0, above 256, above the packet length
+  int unsigned planned_bad[3] = '{default: 0};
+  longint      digests_compared = 0;
 
   function automatic void expect_that(bit ok, string msg);
     test_checks++;
@@ -291,6 +304,24 @@ module pzl_sys_test
     return vliw_slot(VOP_OR, BSRC_IMM, 0, 16'(1 << FLAG_DROP_BIT), group_index(C_FLAGS));
   endfunction
 
+  // a drop that also asks for a digest record
+  function automatic void drop_digest_prog(inout prog_t prog, input int unsigned stage,
+                                           input bit [4:0] action, input bit [7:0] kind);
+    vliw_slot_t slots[NUM_CONT];
+    foreach (slots[c]) slots[c] = '0;
+    slots[C_FLAGS] = drop_slot();
+    slots[C_DIGEST_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'(kind));
+    instr_prog(prog, stage, action, slots);
+  endfunction
+
+  function automatic void digest_list_prog(inout prog_t prog, input bit [7:0] kind,
+                                           input int unsigned conts[$]);
+    foreach (conts[i]) begin
+      prog.push_back(reg_item(DIGEST_BASE + GREG_FIELD + DIGEST_FIELD_SPAN * (kind - 1) + 4 * i,
+                              {1'b1, 23'h0, 8'(conts[i])}));
+    end
+  endfunction
+
   // port in action-data half 0 and queue in byte 2
   function automatic bit [AD_W-1:0] route_ad(route_t r);
     bit [AD_W-1:0] ad;
@@ -332,7 +363,9 @@ module pzl_sys_test
     foreach (slots[c]) slots[c] = '0;
     slots[C_EGRESS_PORT] = vliw_slot(VOP_SET, BSRC_ACTION_DATA, 0);
     slots[C_QUEUE] = vliw_slot(VOP_SET, BSRC_ACTION_DATA, 2);
+    slots[C_DIGEST_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'(DigestRoute));
     instr_prog(prog, IngressExactStage, ActRoute, slots);
+    digest_list_prog(prog, DigestRoute, '{C_IPV4_DST, C_EGRESS_PORT, C_QUEUE});
     route_table = new(IngressExactStage, exact_stage_cfg(TABLE_END));
     for (int i = 0; i < RouteCount; i++) begin
       route_t r;
@@ -350,10 +383,12 @@ module pzl_sys_test
     prog.push_back(flip_item(12'((1 << ProgStage) | (1 << EgressTernStage) |
                                  (1 << EgressExactStage))));
 
-    one_slot_prog(prog, EgressTernStage, ActDrop, C_FLAGS, drop_slot());
+    drop_digest_prog(prog, EgressTernStage, ActDrop, DigestRid);
     tern_entry_prog(prog, EgressTernStage, 0, 16'(DroppedRid), 16'hFFFF, ActDrop);
+    digest_list_prog(prog, DigestRid, '{C_RID, C_EGRESS_PORT});
 
-    one_slot_prog(prog, EgressExactStage, ActDrop, C_FLAGS, drop_slot());
+    drop_digest_prog(prog, EgressExactStage, ActDrop, DigestBlocked);
+    digest_list_prog(prog, DigestBlocked, '{C_IPV4_DST, C_DEQ_DEPTH, C_COPY});
     blocked_table = new(EgressExactStage, exact_stage_cfg(TABLE_END));
     for (int i = 0; i < BlockedCount; i++) begin
       void'(blocked_table.insert(prog, EXACT_KEY_W'(BlockedBase + 32'(i)), ActDrop, 0, 0));
@@ -522,7 +557,9 @@ module pzl_sys_test
     bit           [31:0] dst;
     decision_t          d;
     int unsigned        pick;
-    length = draw_length();
+    int                 bad;
+    bad = ($urandom_range(99, 0) < BadPct) ? int'($urandom_range(2, 0)) : -1;
+    length = (bad >= 0) ? $urandom_range(200, 64) : draw_length();
     session = ($urandom_range(99, 0) < 30) ? $urandom_range(3, 1) : 0;
     group = ($urandom_range(99, 0) < 20) ? $urandom_range(3, 1) : 0;
     port = $urandom_range(TM_PORTS - 1, 0);
@@ -571,18 +608,24 @@ module pzl_sys_test
     while (bytes.size() < length) bytes.push_back(8'($urandom));
 
     d = ingress_decision(bytes);
-    if (!d.drop && length + 4 > MAX_QUEUED_LEN) planned_oversize++;
+    if (bad < 0) begin
+      if (!d.drop && length + 4 > MAX_QUEUED_LEN) planned_oversize++;
     if (!d.drop && length + 4 <= MAX_QUEUED_LEN && d.mirror != 0 && d.mcast == 0 &&
         d.port == SessionPorts[d.mirror])
       planned_same_port_mirror++;
     if (d.routed) planned_routed++;
     if (!d.settled) planned_churned++;
     if (d.tern_hit >= 0) planned_tern[d.tern_hit]++;
-    if (blocked.exists(dst)) planned_blocked++;
+      if (blocked.exists(dst)) planned_blocked++;
+    end
 
     h = '{default: '0};
     for (int i = 0; i < HDR_BYTES && i < length; i++) h.data[8*i+:8] = bytes[i];
     h.byte_count = HDR_LEN_W'((length > HDR_BYTES) ? HDR_BYTES : length);
+    if (bad == 0) h.byte_count = '0;
+    if (bad == 1) h.byte_count = HDR_LEN_W'($urandom_range((1 << HDR_LEN_W) - 1, HDR_BYTES + 1));
+    if (bad == 2) h.byte_count = HDR_LEN_W'($urandom_range(HDR_BYTES, length + 1));
+    if (bad >= 0) planned_bad[bad]++;
     h.pkt_len = PKT_LEN_W'(length);
     h.port = PORT_W'($urandom_range(63, 0));
     // the MAC's stamp, now and then a little behind the last one
@@ -623,6 +666,10 @@ module pzl_sys_test
     decision_t d;
     word = tm_meta_t'(o.seen.meta);
     what = $sformatf("ingress packet %0d:", o.seq);
+    if (bad_header(o.hdr)) begin
+      check_bad_ingress(o, word, what, original.size());
+      return;
+    end
     stimulus_check(
         word.payload_off == 42 && word.emitted_len == 46 && o.seen.hdr_len == 46 &&
                    word.parse_err == 0,
@@ -667,24 +714,51 @@ module pzl_sys_test
                    $sformatf("%s user words", what));
   endfunction
 
+  function automatic bit bad_header(hdr_in_t h);
+    return h.byte_count == 0 || h.byte_count > HDR_BYTES || h.byte_count > h.pkt_len;
+  endfunction
+
+  // a bad header is not parsed, so only what the ingress writes can be foretold; the TM's
+  // count of mirror copies on their original's port takes such a packet from its checked word
+  function automatic void check_bad_ingress(block_out_t o, tm_meta_t word, string what,
+                                            int unsigned length);
+    stimulus_check(word.parse_err == ParseErrBadHdr && word.payload_off == 0, $sformatf(
+                   "%s bad header: parse error %0d, payload_off %0d",
+                   what,
+                   word.parse_err,
+                   word.payload_off
+                   ));
+    stimulus_check(
+        word.in_port == o.hdr.port && word.pkt_len == PKT_LEN_W'(length) &&
+                   word.timestamp == o.hdr.timestamp,
+        $sformatf("%s bad header: in_port, pkt_len or timestamp", what));
+    stimulus_check(word.user[2] == 32'hB21D_6E00 && word.user[3] == o.hdr.timestamp[31:0],
+                   $sformatf("%s bad header: user words", what));
+    if (!word.drop && word.mirror >= 1 && word.mirror <= 3 && word.mcast == 0 &&
+        word.egress_port == SessionPorts[word.mirror])
+      planned_same_port_mirror++;
+  endfunction
+
   // egress: the TM's record of the copy written into the header and the user words
   function automatic void check_egress(block_out_t o, tm_copy_t c, tm_packet_t p);
     tm_meta_t        word;
     tm_meta_t        ingress_word;
     string           what;
     bit       [15:0] queued_len;
+    bit              bad;
     word = tm_meta_t'(o.seen.meta);
     ingress_word = tm_meta_t'(p.meta);
     queued_len = 16'(p.bytes.size());
     what = $sformatf("egress packet %0d (copy %0d of packet %0d):", o.seq, c.copy, c.packet);
-    if (egress_settled(p.bytes))
+    bad = ingress_word.parse_err != 0;
+    if (egress_settled(p.bytes) && !bad)
       stimulus_check(word.drop == egress_drop(c, p.bytes), $sformatf(
                      "%s drop %0d", what, word.drop));
     stimulus_check(
         word.egress_port == c.port && word.egress_queue == c.queue &&
                    word.mcast == ingress_word.mcast && word.mirror == ingress_word.mirror &&
                    word.in_port == ingress_word.in_port && word.pkt_len == PKT_LEN_W'(queued_len) &&
-                   word.timestamp == c.deq_timestamp && word.parse_err == 0,
+                   word.timestamp == c.deq_timestamp && (bad || word.parse_err == 0),
         $sformatf("%s metadata fields", what));
     stimulus_check(
         word.user[0] == c.enq_timestamp[31:0] &&
@@ -694,7 +768,7 @@ module pzl_sys_test
                    word.user[5] == ingress_word.user[2] &&
                    word.user[6] == ingress_word.user[6] && word.user[7] == ingress_word.user[7],
         $sformatf("%s user words", what));
-    if (word.drop) return;
+    if (word.drop || bad) return;
     stimulus_check(o.seen.hdr_len == 46 && word.payload_off == 46, $sformatf(
                    "%s length %0d, payload_off %0d", what, o.seen.hdr_len, word.payload_off));
     stimulus_check(
@@ -990,12 +1064,48 @@ module pzl_sys_test
     repeat (20) @(posedge tb.clk);
   endtask
 
+  // digest records of one block in order against its model
+  function automatic void compare_digests(int unsigned block);
+    digest_rec_t seen_q    [$];
+    digest_rec_t expected_q[$];
+    int unsigned bad_records = 0;
+    if (block == Ingress) begin
+      seen_q = tb.u_sink_ingress.rec_q;
+      expected_q = tb.u_sb_ingress.dig_q;
+    end else begin
+      seen_q = tb.u_sink_egress.rec_q;
+      expected_q = tb.u_sb_egress.dig_q;
+    end
+    expect_that(seen_q.size() == expected_q.size(), $sformatf(
+                "%s: %0d digest records, model %0d", BlockNames[block], seen_q.size(),
+                expected_q.size()));
+    if (tb.u_sb_ingress.selftest && expected_q.size() != 0) expected_q[0].bytes[0] ^= 8'h01;
+    for (int i = 0; i < seen_q.size() && i < expected_q.size(); i++) begin
+      digests_compared++;
+      if (seen_q[i].bytes != expected_q[i].bytes) begin
+        bad_records++;
+        if (bad_records <= 5) begin
+          string text = "";
+          for (int b = 0; b < seen_q[i].bytes.size(); b++)
+          text = {text, $sformatf(" %02h", seen_q[i].bytes[b])};
+          text = {text, " /"};
+          for (int b = 0; b < expected_q[i].bytes.size(); b++)
+          text = {text, $sformatf(" %02h", expected_q[i].bytes[b])};
+          $display("test: %s digest %0d (seen / model):%s", BlockNames[block], i, text);
+        end
+      end
+    end
+    expect_that(bad_records == 0, $sformatf(
+                "%s: %0d digest records differ from the model", BlockNames[block], bad_records));
+  endfunction
+
   task automatic check_block_registers(input int unsigned block);
     /*verilator no_inline_task*/
     logic   [31:0] value;
     longint        ins;
     longint        outs;
     longint        outstanding;
+    int unsigned   bad_sent;
     ins = (block == Ingress) ? tb.u_sb_ingress.pkts_in : tb.u_sb_egress.pkts_in;
     outs = (block == Ingress) ? tb.u_sb_ingress.pkts_out : tb.u_sb_egress.pkts_out;
     outstanding = (block == Ingress) ? tb.u_tm.granted - tb.u_tm.received :
@@ -1005,7 +1115,10 @@ module pzl_sys_test
     rd(block, GLOBAL_BASE + 20'(REG_CREDITS), value);
     expect_that(longint'(value) == outstanding, $sformatf(
                 "%s: CREDITS %0d, %0d outstanding", BlockNames[block], value, outstanding));
-    rd_expect(block, GLOBAL_BASE + 20'(REG_ERR_STATUS), 32'h0, "ERR_STATUS");
+    bad_sent = (block == Ingress) ? planned_bad[0] + planned_bad[1] + planned_bad[2] : 0;
+    rd_expect(block, GLOBAL_BASE + 20'(REG_ERR_STATUS), (bad_sent != 0) ? 32'(1) << ERR_BAD_HDR_BIT :
+              32'h0, "ERR_STATUS");
+    rd_expect(block, GLOBAL_BASE + 20'(REG_BAD_HDR), 32'(bad_sent), "BAD_HDR");
     rd_expect(block, GLOBAL_BASE + 20'(REG_ID), (block == Ingress) ? ID_VALUE : ID_EGRESS_VALUE,
               "ID");
   endtask
@@ -1046,6 +1159,8 @@ module pzl_sys_test
 
     check_block_registers(Ingress);
     check_block_registers(Egress);
+    compare_digests(Ingress);
+    compare_digests(Egress);
     compare_arrays();
     read_touched(Ingress);
     read_touched(Egress);
@@ -1093,10 +1208,16 @@ module pzl_sys_test
     if ($test$plusargs("time_wrap"))
       expect_that(tb.u_tm.now(tb.cycle) < tb.u_tm.time_base, "time stamps never wrapped");
     expect_that(rows_nonzero >= 4, $sformatf("%0d register rows hold state", rows_nonzero));
-    expect_that(
-        tb.u_sink_ingress.records == 0 && tb.u_sink_egress.records == 0 &&
-                tb.u_sb_ingress.dig_expected == 0 && tb.u_sb_egress.dig_expected == 0,
-        "no digest record from either program");
+    if (packets >= 200) begin
+      expect_that(tb.u_sb_ingress.dig_expected != 0 && tb.u_sb_egress.dig_expected != 0,
+                  "digest records from both programs");
+      foreach (planned_bad[i])
+      expect_that(planned_bad[i] != 0, $sformatf("no bad header of kind %0d", i));
+    end
+    $display(
+        "test: %0d bad headers (byte count 0, above %0d, above the packet length), %0d and %0d digest records, %0d compared",
+        planned_bad[0] + planned_bad[1] + planned_bad[2], HDR_BYTES, tb.u_sink_ingress.records,
+        tb.u_sink_egress.records, digests_compared);
 
     $display("test: packets sent %0d, ingress compared %0d, latency %0d..%0d", sent,
              tb.u_sb_ingress.compared, tb.u_sb_ingress.lat_min, tb.u_sb_ingress.lat_max);
