@@ -41,6 +41,12 @@ package pzl_sys_pkg;
     bit [RID_W-1:0]   rid;
   } tm_target_t;
 
+  // a table write as software issued it
+  typedef struct {
+    ctrl_t                   ctrl;
+    bit [CTRL_DATA_BITS-1:0] data;
+  } issued_write_t;
+
   localparam int unsigned TM_PORTS = 8;
   localparam int unsigned TM_QUEUES = 4;
   localparam int unsigned TM_CELL_BYTES = 64;

@@ -1,5 +1,6 @@
 module pzl_sys_sb
   import pzl_pkg::*;
+  import pzl_cfg_pkg::*;
   import pzl_model_pkg::*;
   import pzl_tb_pkg::*;
   import pzl_sys_pkg::*;
@@ -52,11 +53,16 @@ module pzl_sys_sb
 
   pzl_model      model;
 
-  sys_accepted_t accepted_q        [$];
-  sys_expected_t exp_q             [$];
-  read_ret_t     read_q            [$];
-  block_out_t    out_q             [$];
-  digest_rec_t   dig_q             [$];
+  sys_accepted_t accepted_q          [$];
+  sys_expected_t exp_q               [$];
+  read_ret_t     read_q              [$];
+  block_out_t    out_q               [$];
+  digest_rec_t   dig_q               [$];
+
+  // table writes as software issued them, against the control slots that carry them
+  issued_write_t issued_q            [$];
+  longint        writes_compared = 0;
+  longint        writes_bad = 0;
 
   // counts since the last reset
   longint        accepted = 0;
@@ -84,7 +90,48 @@ module pzl_sys_sb
   end
 
   function automatic longint errors();
-    return mismatches + unexpected + lat_bad;
+    return mismatches + unexpected + lat_bad + writes_bad;
+  endfunction
+
+  function automatic int unsigned entry_bits(table_e tbl);
+    case (tbl)
+      TBL_EXACT: return EXACT_RAM_W;
+      TBL_STASH: return EXACT_ENTRY_W;
+      TBL_ACTION_DATA: return AD_W;
+      TBL_INSTR: return VLIW_CHUNK_W;
+      TBL_TCAM: return $bits(tern_entry_t);
+      TBL_TCAM_PAIR: return $bits(tern_pair_t);
+      TBL_SALU0, TBL_SALU1: return SALU_ROW_W;
+      TBL_COUNTER: return COUNTER_ROW_W;
+      default: return METER_ROW_W;
+    endcase
+  endfunction
+
+  function automatic void write_slot(ctrl_t ctrl, logic [CTRL_DATA_BITS-1:0] data);
+    issued_write_t                      w;
+    logic          [CTRL_DATA_BITS-1:0] mask;
+    if (issued_q.size() == 0) begin
+      writes_bad++;
+      report($sformatf("table write slot with no write issued (cycle %0d)", i_cycle));
+      return;
+    end
+    w = issued_q.pop_front();
+    mask = (CTRL_DATA_BITS'(1) << entry_bits(w.ctrl.tbl)) - 1'b1;
+    writes_compared++;
+    if (ctrl.stage != w.ctrl.stage || ctrl.tbl != w.ctrl.tbl || ctrl.addr != w.ctrl.addr ||
+        ((data ^ w.data) & mask) != '0) begin
+      writes_bad++;
+      report($sformatf(
+             "write slot stage %0d table %0d address %0d, issued stage %0d table %0d address %0d%s",
+             ctrl.stage,
+             ctrl.tbl,
+             ctrl.addr,
+             w.ctrl.stage,
+             w.ctrl.tbl,
+             w.ctrl.addr,
+             (((data ^ w.data) & mask) != '0) ? ", data differs" : ""
+             ));
+    end
   endfunction
 
   function automatic void report(string msg);
@@ -120,6 +167,7 @@ module pzl_sys_sb
       exp_q.delete();
       read_q.delete();
       dig_q.delete();
+      issued_q.delete();
     end else begin
       in_reset = 1'b0;
 
@@ -170,6 +218,8 @@ module pzl_sys_sb
         SLOT_CTRL: begin
           logic [CTRL_DATA_BITS-1:0] rdata;
           logic claimed;
+          if (i_parser_in.slot.ctrl.op == OP_WRITE)
+            write_slot(i_parser_in.slot.ctrl, i_parser_in.slot.phv.data[CTRL_DATA_BITS-1:0]);
           model.ctrl_slot(i_parser_in.slot.ctrl, i_parser_in.slot.phv.data[CTRL_DATA_BITS-1:0],
                           rdata, claimed);
           ctrl_slots++;

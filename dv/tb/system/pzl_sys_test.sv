@@ -76,7 +76,7 @@ module pzl_sys_test
   int unsigned planned_oversize = 0;
   int unsigned planned_same_port_mirror = 0;
   int unsigned planned_routed = 0;
-  int unsigned planned_tern[3] = '{default: 0};
+  int unsigned planned_tern                 [3] = '{default: 0};
   int unsigned planned_blocked = 0;
 
   // the exact tables as software holds them
@@ -87,17 +87,17 @@ module pzl_sys_test
 
   pzl_cuckoo   route_table;
   pzl_cuckoo   blocked_table;
-  route_t      routes          [bit [31:0]];
-  bit          blocked         [bit [31:0]];
+  route_t      routes               [bit                 [31:0]];
+  bit          blocked              [bit                 [31:0]];
 
   // addresses whose entries change under traffic; packets to them are checked against the
   // models only, which apply each write at its place in the stream
-  bit          churned         [bit [31:0]];
-  int unsigned churn_ops       [4] = '{default: 0};
+  bit          churned              [bit                 [31:0]];
+  int unsigned churn_ops            [4] = '{default: 0};
   int unsigned planned_churned = 0;
 
   // bad headers: byte count 0, above 256, above the packet length
-  int unsigned planned_bad[3] = '{default: 0};
+  int unsigned planned_bad          [3] = '{default: 0};
   longint      digests_compared = 0;
 
   function automatic void expect_that(bit ok, string msg);
@@ -113,12 +113,35 @@ module pzl_sys_test
   endfunction
 
   // register access of one block
+  logic   [31:0] cmd_addr         [2] = '{default: '0};
+  longint        writes_noted = 0;
+
   task automatic write_resp(input int unsigned block, input logic [19:0] addr,
                             input logic [31:0] data, output logic [1:0] resp);
     if (block == Ingress) tb.u_axil_ingress.write(addr, data, 4'hF, resp);
     else tb.u_axil_egress.write(addr, data, 4'hF, resp);
     if (resp == RespOkay) block_model(block).reg_write(addr, data);
+    if (resp == RespOkay && addr == GLOBAL_BASE + 20'(REG_CMD_ADDR)) cmd_addr[block] = data;
+    if (resp == RespOkay && addr == GLOBAL_BASE + 20'(REG_CMD) && data[CMD_OP_LSB+:3] == OP_WRITE)
+      note_write(block, data);
   endtask
+
+  // a table write as issued, with the staging words as the model holds them
+  function automatic void note_write(int unsigned block, logic [31:0] cmd);
+    issued_write_t w;
+    pzl_model      model;
+    model = block_model(block);
+    w.ctrl = '0;
+    w.ctrl.op = OP_WRITE;
+    w.ctrl.stage = STAGE_IDX_W'(cmd[CMD_STAGE_LSB+:4]);
+    w.ctrl.tbl = table_e'(cmd[CMD_TABLE_LSB+:4]);
+    w.ctrl.addr = CTRL_ADDR_W'(cmd_addr[block]);
+    for (int i = 0; i < STAGING_WORDS; i++) w.data[32*i+:32] = model.staging[i];
+    if (tb.u_sb_ingress.selftest && writes_noted == 0) w.ctrl.addr ^= 1'b1;
+    writes_noted++;
+    if (block == Ingress) tb.u_sb_ingress.issued_q.push_back(w);
+    else tb.u_sb_egress.issued_q.push_back(w);
+  endfunction
 
   task automatic wr(input int unsigned block, input logic [19:0] addr, input logic [31:0] data);
     logic [1:0] resp;
@@ -260,8 +283,8 @@ module pzl_sys_test
   // a ternary table on one container; its entries go in with the table
   function automatic void tern_stage_prog(inout prog_t prog, input int unsigned stage,
                                           input int unsigned cont, input int unsigned next);
-    int unsigned                                    conts  [$];
-    int unsigned                                    length;
+    int unsigned                      conts  [              $];
+    int unsigned                      length;
     bit          [PHV_BYTE_IDX_W-1:0] sel    [EXACT_KEY_BYTES];
     conts = '{cont};
     key_select(conts, length, sel);
@@ -317,8 +340,12 @@ module pzl_sys_test
   function automatic void digest_list_prog(inout prog_t prog, input bit [7:0] kind,
                                            input int unsigned conts[$]);
     foreach (conts[i]) begin
-      prog.push_back(reg_item(DIGEST_BASE + GREG_FIELD + DIGEST_FIELD_SPAN * (kind - 1) + 4 * i,
-                              {1'b1, 23'h0, 8'(conts[i])}));
+      prog.push_back(reg_item(
+                     DIGEST_BASE + GREG_FIELD + DIGEST_FIELD_SPAN * (kind - 1) + 4 * i,
+                     {
+                       1'b1, 23'h0, 8'(conts[i])
+                     }
+                     ));
     end
   endfunction
 
@@ -331,13 +358,13 @@ module pzl_sys_test
     return ad;
   endfunction
 
-  function automatic void route_prog(inout prog_t prog, input int unsigned index,
-                                     input route_t r);
+  function automatic void route_prog(inout prog_t prog, input int unsigned index, input route_t r);
     bit [31:0] addr;
     addr = RouteBase + 32'(index);
     ad_prog(prog, IngressExactStage, RouteAdBase + index, route_ad(r));
-    void'(route_table.insert(prog, EXACT_KEY_W'(addr), ActRoute, AD_ADDR_W'(RouteAdBase + index), 0
-          ));
+    void'(route_table.insert(
+        prog, EXACT_KEY_W'(addr), ActRoute, AD_ADDR_W'(RouteAdBase + index), 0
+    ));
     routes[addr] = r;
   endfunction
 
@@ -348,14 +375,14 @@ module pzl_sys_test
     vliw_slot_t slots[NUM_CONT];
     tern_stage_prog(prog, IngressTernStage, C_UDP_DPORT, IngressExactStage);
     stage_cfg_prog(prog, IngressExactStage, exact_stage_cfg(TABLE_END));
-    prog.push_back(flip_item(12'((1 << ProgStage) | (1 << IngressTernStage) |
-                                 (1 << IngressExactStage))));
+    prog.push_back(flip_item(
+                   12'((1 << ProgStage) | (1 << IngressTernStage) | (1 << IngressExactStage))));
 
     one_slot_prog(prog, IngressTernStage, ActDrop, C_FLAGS, drop_slot());
-    one_slot_prog(prog, IngressTernStage, ActMcast, C_MCAST,
-                  vliw_slot(VOP_SET, BSRC_IMM, 0, 16'(TernMcastGroup)));
-    one_slot_prog(prog, IngressTernStage, ActMirror, C_MIRROR,
-                  vliw_slot(VOP_SET, BSRC_IMM, 0, 16'(TernMirrorSession)));
+    one_slot_prog(prog, IngressTernStage, ActMcast, C_MCAST, vliw_slot(
+                  VOP_SET, BSRC_IMM, 0, 16'(TernMcastGroup)));
+    one_slot_prog(prog, IngressTernStage, ActMirror, C_MIRROR, vliw_slot(
+                  VOP_SET, BSRC_IMM, 0, 16'(TernMirrorSession)));
     tern_entry_prog(prog, IngressTernStage, 0, 16'hD000, 16'hFF00, ActDrop);
     tern_entry_prog(prog, IngressTernStage, 1, 16'hD200, 16'hFE00, ActMcast);
     tern_entry_prog(prog, IngressTernStage, 2, 16'hD000, 16'hF000, ActMirror);
@@ -380,8 +407,8 @@ module pzl_sys_test
   function automatic void egress_tables_prog(inout prog_t prog);
     tern_stage_prog(prog, EgressTernStage, C_RID, EgressExactStage);
     stage_cfg_prog(prog, EgressExactStage, exact_stage_cfg(TABLE_END));
-    prog.push_back(flip_item(12'((1 << ProgStage) | (1 << EgressTernStage) |
-                                 (1 << EgressExactStage))));
+    prog.push_back(flip_item(
+                   12'((1 << ProgStage) | (1 << EgressTernStage) | (1 << EgressExactStage))));
 
     drop_digest_prog(prog, EgressTernStage, ActDrop, DigestRid);
     tern_entry_prog(prog, EgressTernStage, 0, 16'(DroppedRid), 16'hFFFF, ActDrop);
@@ -502,8 +529,8 @@ module pzl_sys_test
   } decision_t;
 
   function automatic decision_t ingress_decision(byte unsigned bytes[$]);
-    decision_t       d;
-    bit        [7:0] high;
+    decision_t        d;
+    bit        [ 7:0] high;
     bit        [31:0] dst;
     d.port = PORT_W'(bytes[35] & 8'h07);
     d.queue = QUEUE_W'(bytes[15] & 8'h03);
@@ -521,15 +548,15 @@ module pzl_sys_test
       d.mcast = 16'(TernMcastGroup);
       d.tern_hit = 1;
     end else if ((high & 8'hF0) == 8'hD0) begin
-      d.mirror = 16'(TernMirrorSession);
+      d.mirror   = 16'(TernMirrorSession);
       d.tern_hit = 2;
     end
     dst = bytes32(bytes, 30);
     if (churned.exists(dst)) begin
       d.settled = 1'b0;
     end else if (routes.exists(dst)) begin
-      d.port = routes[dst].port;
-      d.queue = routes[dst].queue;
+      d.port   = routes[dst].port;
+      d.queue  = routes[dst].queue;
       d.routed = 1'b1;
     end
     return d;
@@ -545,19 +572,19 @@ module pzl_sys_test
   endfunction
 
   task automatic send_packet();
-    byte unsigned       bytes   [$];
-    hdr_in_t            h;
-    int unsigned        length;
-    int unsigned        session;
-    int unsigned        port;
-    int unsigned        group;
-    bit           [7:0] ttl;
-    bit           [7:0] tos;
-    bit           [7:0] dport_high;
+    byte unsigned        bytes      [$];
+    hdr_in_t             h;
+    int unsigned         length;
+    int unsigned         session;
+    int unsigned         port;
+    int unsigned         group;
+    bit           [ 7:0] ttl;
+    bit           [ 7:0] tos;
+    bit           [ 7:0] dport_high;
     bit           [31:0] dst;
-    decision_t          d;
-    int unsigned        pick;
-    int                 bad;
+    decision_t           d;
+    int unsigned         pick;
+    int                  bad;
     bad = ($urandom_range(99, 0) < BadPct) ? int'($urandom_range(2, 0)) : -1;
     length = (bad >= 0) ? $urandom_range(200, 64) : draw_length();
     session = ($urandom_range(99, 0) < 30) ? $urandom_range(3, 1) : 0;
@@ -567,7 +594,7 @@ module pzl_sys_test
     ttl = 8'($urandom_range(255, 16)) & 8'hFC;
     if ($urandom_range(99, 0) < 5) ttl[0] = 1'b1;
     if ($urandom_range(99, 0) < 6) ttl[1] = 1'b1;
-    tos = 8'($urandom);
+    tos  = 8'($urandom);
 
     // destinations: routes, addresses the egress drops, others
     pick = $urandom_range(99, 0);
@@ -610,12 +637,12 @@ module pzl_sys_test
     d = ingress_decision(bytes);
     if (bad < 0) begin
       if (!d.drop && length + 4 > MAX_QUEUED_LEN) planned_oversize++;
-    if (!d.drop && length + 4 <= MAX_QUEUED_LEN && d.mirror != 0 && d.mcast == 0 &&
+      if (!d.drop && length + 4 <= MAX_QUEUED_LEN && d.mirror != 0 && d.mcast == 0 &&
         d.port == SessionPorts[d.mirror])
-      planned_same_port_mirror++;
-    if (d.routed) planned_routed++;
-    if (!d.settled) planned_churned++;
-    if (d.tern_hit >= 0) planned_tern[d.tern_hit]++;
+        planned_same_port_mirror++;
+      if (d.routed) planned_routed++;
+      if (!d.settled) planned_churned++;
+      if (d.tern_hit >= 0) planned_tern[d.tern_hit]++;
       if (blocked.exists(dst)) planned_blocked++;
     end
 
@@ -722,12 +749,9 @@ module pzl_sys_test
   // count of mirror copies on their original's port takes such a packet from its checked word
   function automatic void check_bad_ingress(block_out_t o, tm_meta_t word, string what,
                                             int unsigned length);
-    stimulus_check(word.parse_err == ParseErrBadHdr && word.payload_off == 0, $sformatf(
-                   "%s bad header: parse error %0d, payload_off %0d",
-                   what,
-                   word.parse_err,
-                   word.payload_off
-                   ));
+    stimulus_check(
+        word.parse_err == ParseErrBadHdr && word.payload_off == 0, $sformatf(
+        "%s bad header: parse error %0d, payload_off %0d", what, word.parse_err, word.payload_off));
     stimulus_check(
         word.in_port == o.hdr.port && word.pkt_len == PKT_LEN_W'(length) &&
                    word.timestamp == o.hdr.timestamp,
@@ -752,8 +776,8 @@ module pzl_sys_test
     what = $sformatf("egress packet %0d (copy %0d of packet %0d):", o.seq, c.copy, c.packet);
     bad = ingress_word.parse_err != 0;
     if (egress_settled(p.bytes) && !bad)
-      stimulus_check(word.drop == egress_drop(c, p.bytes), $sformatf(
-                     "%s drop %0d", what, word.drop));
+      stimulus_check(word.drop == egress_drop(c, p.bytes), $sformatf("%s drop %0d", what, word.drop
+                     ));
     stimulus_check(
         word.egress_port == c.port && word.egress_queue == c.queue &&
                    word.mcast == ingress_word.mcast && word.mirror == ingress_word.mirror &&
@@ -961,10 +985,10 @@ module pzl_sys_test
   // address inserted or deleted
   task automatic churn_once();
     /*verilator no_inline_task*/
-    prog_t       prog;
-    int unsigned index;
-    bit   [31:0] addr;
-    route_t      r;
+    prog_t              prog;
+    int unsigned        index;
+    bit          [31:0] addr;
+    route_t             r;
     if ($urandom_range(3, 0) == 0) begin
       addr = BlockedBase + 32'(BlockedCount);
       if (blocked.exists(addr)) begin
@@ -1066,8 +1090,8 @@ module pzl_sys_test
 
   // digest records of one block in order against its model
   function automatic void compare_digests(int unsigned block);
-    digest_rec_t seen_q    [$];
-    digest_rec_t expected_q[$];
+    digest_rec_t seen_q          [$];
+    digest_rec_t expected_q      [$];
     int unsigned bad_records = 0;
     if (block == Ingress) begin
       seen_q = tb.u_sink_ingress.rec_q;
@@ -1076,9 +1100,9 @@ module pzl_sys_test
       seen_q = tb.u_sink_egress.rec_q;
       expected_q = tb.u_sb_egress.dig_q;
     end
-    expect_that(seen_q.size() == expected_q.size(), $sformatf(
-                "%s: %0d digest records, model %0d", BlockNames[block], seen_q.size(),
-                expected_q.size()));
+    expect_that(
+        seen_q.size() == expected_q.size(), $sformatf(
+        "%s: %0d digest records, model %0d", BlockNames[block], seen_q.size(), expected_q.size()));
     if (tb.u_sb_ingress.selftest && expected_q.size() != 0) expected_q[0].bytes[0] ^= 8'h01;
     for (int i = 0; i < seen_q.size() && i < expected_q.size(); i++) begin
       digests_compared++;
@@ -1101,11 +1125,11 @@ module pzl_sys_test
 
   task automatic check_block_registers(input int unsigned block);
     /*verilator no_inline_task*/
-    logic   [31:0] value;
-    longint        ins;
-    longint        outs;
-    longint        outstanding;
-    int unsigned   bad_sent;
+    logic        [31:0] value;
+    longint             ins;
+    longint             outs;
+    longint             outstanding;
+    int unsigned        bad_sent;
     ins = (block == Ingress) ? tb.u_sb_ingress.pkts_in : tb.u_sb_egress.pkts_in;
     outs = (block == Ingress) ? tb.u_sb_ingress.pkts_out : tb.u_sb_egress.pkts_out;
     outstanding = (block == Ingress) ? tb.u_tm.granted - tb.u_tm.received :
@@ -1116,8 +1140,8 @@ module pzl_sys_test
     expect_that(longint'(value) == outstanding, $sformatf(
                 "%s: CREDITS %0d, %0d outstanding", BlockNames[block], value, outstanding));
     bad_sent = (block == Ingress) ? planned_bad[0] + planned_bad[1] + planned_bad[2] : 0;
-    rd_expect(block, GLOBAL_BASE + 20'(REG_ERR_STATUS), (bad_sent != 0) ? 32'(1) << ERR_BAD_HDR_BIT :
-              32'h0, "ERR_STATUS");
+    rd_expect(block, GLOBAL_BASE + 20'(REG_ERR_STATUS),
+              (bad_sent != 0) ? 32'(1) << ERR_BAD_HDR_BIT : 32'h0, "ERR_STATUS");
     rd_expect(block, GLOBAL_BASE + 20'(REG_BAD_HDR), 32'(bad_sent), "BAD_HDR");
     rd_expect(block, GLOBAL_BASE + 20'(REG_ID), (block == Ingress) ? ID_VALUE : ID_EGRESS_VALUE,
               "ID");
@@ -1208,6 +1232,16 @@ module pzl_sys_test
     if ($test$plusargs("time_wrap"))
       expect_that(tb.u_tm.now(tb.cycle) < tb.u_tm.time_base, "time stamps never wrapped");
     expect_that(rows_nonzero >= 4, $sformatf("%0d register rows hold state", rows_nonzero));
+    expect_that(
+        tb.u_sb_ingress.issued_q.size() == 0 && tb.u_sb_egress.issued_q.size() == 0 &&
+            tb.u_sb_ingress.writes_compared + tb.u_sb_egress.writes_compared == writes_noted &&
+            writes_noted != 0,
+        $sformatf(
+        "%0d table writes issued, %0d and %0d write slots compared",
+        writes_noted,
+        tb.u_sb_ingress.writes_compared,
+        tb.u_sb_egress.writes_compared
+        ));
     if (packets >= 200) begin
       expect_that(tb.u_sb_ingress.dig_expected != 0 && tb.u_sb_egress.dig_expected != 0,
                   "digest records from both programs");
@@ -1236,6 +1270,8 @@ module pzl_sys_test
     $display(
         "test: under traffic %0d route inserts, %0d deletes, %0d action-data changes, %0d egress table changes, %0d packets to churned addresses",
         churn_ops[0], churn_ops[1], churn_ops[2], churn_ops[3], planned_churned);
+    $display("test: %0d table writes issued, %0d and %0d write slots compared", writes_noted,
+             tb.u_sb_ingress.writes_compared, tb.u_sb_egress.writes_compared);
     $display("test: %0d register rows compared, %0d hold state, %0d differ, %0d rows read back",
              rows_compared, rows_nonzero, rows_bad, touched_reads);
 
