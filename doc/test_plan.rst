@@ -606,7 +606,7 @@ scoreboard steps its model in the order of the stream that enters its parser,
 as in the top-level testbench, and takes the header of each packet from the
 handshake at its block's header port, TM fields included.
 
-Both programs run in stage 0, where every packet misses an empty exact table
+Both programs start in stage 0, where every packet misses an empty exact table
 and runs the miss action, which also counts and meters the packet on one
 resource. The ingress action pushes a VLAN tag, so every packet grows by 4
 bytes, and takes the TM's decisions from header fields: the egress port from
@@ -617,6 +617,57 @@ the replication id, both queue depths, the enqueue and arrival times, the
 ingress port, the queued length, the kind of copy, the queue and the ingress
 parse error into header fields and user words, and drops a packet by a second
 TTL bit.
+
+Two more tables follow in each block, loaded through AXI4-Lite as software
+would load them and flipped in with stage 0:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 22 54
+
+   * - Block
+     - Stage
+     - Table and key
+     - Entries and actions
+   * - ingress
+     - 3
+     - ternary, UDP destination port
+     - high byte 0xD0 drops, 0xD2 and 0xD3 set multicast group 2, the rest of
+       0xD0 to 0xDF set mirror session 2 (first entry wins)
+   * - ingress
+     - 6
+     - exact, IPv4 destination
+     - 12 routes whose action data gives the egress port and queue, and
+       digest type 1 (destination, port, queue)
+   * - egress
+     - 2
+     - ternary, replication id
+     - id 0x0201 drops, digest type 2 (replication id, port)
+   * - egress
+     - 7
+     - exact, IPv4 destination
+     - 4 addresses dropped, digest type 3 (destination, dequeue depth, kind
+       of copy)
+
+A third of the packets go to the routes or the dropped addresses, and 12 % carry
+a destination port of 0xD0 to 0xDF. Route ports avoid the ports of the mirror
+sessions.
+
+While traffic runs, one change is made after every 15 packets, each command
+waited for before the next is staged: a route of indices 8 to 15 is inserted
+(with its cuckoo moves), deleted or given new action data, or a fifth dropped
+address is inserted into or deleted from the egress exact table. A packet to
+a changed route is given a route port in its UDP source port, so that no
+mirror copy shares its original's port whichever entry it meets. Each
+scoreboard applies a change at its control slot in the parser's stream, where
+the specification makes it take effect, and compares every write slot with the
+command that software issued (stage, table, address and the entry's bits of
+the staging words), so that the models never take a write from the design
+alone.
+
+5 % of the headers break the interface rules, in equal parts a byte count of
+0, a byte count of 257 to 511, and a byte count above the packet length (64 to
+200 bytes) and up to 256. The TM model queues them like any other packet.
 
 The TM model pairs each packet from the ingress with its original by order. It
 frees a packet with ``drop`` set, and it drops a packet whose queued length
@@ -647,20 +698,29 @@ metadata and latency). The whole packet on the wire, ``o_tx_hdr_len`` bytes of
 every packet must have drained, every queued copy must have been sent or
 dropped, and the oversize drops and the mirror copies on the original's port
 must number what the stimulus planned. ``PKT_IN``, ``PKT_OUT``, ``CREDITS``,
-``ERR_STATUS`` and ``ID`` of both blocks are read, every SALU, counter and
-meter row of both blocks is compared with its model, and the rows that the
+``ERR_STATUS``, ``BAD_HDR`` and ``ID`` of both blocks are read (``bad_hdr`` set
+in the ingress only, and only if a bad header was sent), the digest records of
+each block are compared byte for byte and in order with those of its model,
+every SALU, counter and meter row of both blocks is compared with its model, and the rows that the
 models mark as touched are read through AXI4-Lite. ``+sys_selftest`` corrupts
-one expected metadata word and one expected wire byte, and the run then
-fails.
+one expected metadata word, one expected wire byte, the first expected digest
+record of each block and the address of the first table write issued, and the
+run then fails.
 
-Both programs are fixed, so every packet is also checked against its stimulus
-and the TM's record of its copy, without either model. At the ingress these
-checks cover the pushed tag, the moved header bytes and each TM decision and
-user word against the header field that it came from. At the egress they cover
-each intrinsic value in the header field or user word that it was copied to
-(port, kind of copy, queued length, ingress port, queue, both depths,
-replication id, and the enqueue, arrival and dequeue times), the drop bit and
-the metadata fields.
+Every packet is also checked against its stimulus, the tables as the test
+wrote them and the TM's record of its copy, without either model. At the
+ingress these checks cover the pushed tag, the moved header bytes and each TM
+decision and user word against the header field and table entry that it came
+from. At the egress they cover each intrinsic value in the header field or
+user word that it was copied to (port, kind of copy, queued length, ingress
+port, queue, both depths, replication id, and the enqueue, arrival and dequeue
+times), the drop bit and the metadata fields. The port and queue of a packet
+to a changed route are left to the model, and so is the egress drop bit of a
+packet to the changed egress address. A bad header is checked at the ingress
+for parse error 4, payload offset 0, ingress port, length, time stamp and the
+user words that do not come from the header. Its copies are checked at the
+egress for their metadata and user words only, because the egress parses
+whatever bytes the ingress queued for it.
 
 .. list-table::
    :header-rows: 1
@@ -674,9 +734,10 @@ the metadata fields.
      - 4,000 packets at another seed, time stamps that wrap past 2^48 during
        the run, in the full list only
 
-The bench covers no bad header, reset, digest or table change under traffic,
-which the ingress and egress benches test. One ``top_system`` run at 300
-packets cost:
+A CI run must see every ternary entry, a route, a dropped address, each kind
+of change under traffic, each kind of bad header and digest records from both
+blocks. The bench covers no reset, which the ingress and egress benches test.
+One ``top_system`` run at 300 packets cost:
 
 .. list-table::
    :header-rows: 1
@@ -689,10 +750,10 @@ packets cost:
      - Peak memory
      - Make target
    * - the simulator
-     - 11,204
-     - 124 s
-     - 192 s
-     - 3.39 GB
+     - 12,619
+     - 168 s
+     - 161 s
+     - 3.75 GB
      - ``make run-one T=top_system``
    * - Verilator
      - 11,140
@@ -701,17 +762,22 @@ packets cost:
      - 0.08 GB
      - ``make vl-test VL_TESTS=top_system``
 
-The simulator's figures include its compilation of the bench, and its peak
-memory was 3.02 to 3.69 GB in three runs of the same test. Verilator's are
-the run alone. Its first build of the bench took 923 s of wall time, 524 s of
-processor time and 1.54 GB with one job on a machine loaded by other work, and
-a rebuild after a change to the bench alone took 75 s at four jobs, the design
-coming from the compiler cache.
+The simulator's figures include its compilation of the bench, and its
+processor time was 161 s to 216 s and its peak memory 2.99 to 3.83 GB in
+runs of the same test beside other work. The bench before the tables in
+several stages, the table changes, the bad headers and the digests took
+11,204 clocks and 168 s of processor time in a run on the same machine. The
+Verilator row was measured on that earlier bench and has not been measured
+since. Verilator's figures are the run alone. Its first build of the bench
+took 923 s of wall time, 524 s of processor time and 1.54 GB with one job on a
+machine loaded by other work, and a rebuild after a change to the bench alone
+took 75 s at four jobs, the design coming from the compiler cache.
 The clock counts differ because the two simulators draw different random
-numbers from the same seed. About 8,700 of the clocks are the initialization
+numbers from the same seed. About 10,150 of the clocks are the initialization
 of both blocks, during which both programs are loaded. ``top_system_long``
-took 33,682 clocks, 546 s of processor time and 5.50 GB in the simulator
-(``make run-one T=top_system_long``).
+took 35,791 clocks, 407 s of processor time and 5.33 GB in the simulator
+(``make run-one T=top_system_long``), with 184 table changes under traffic,
+208 bad headers and 1,470 digest records.
 
 Test lists
 ==========
