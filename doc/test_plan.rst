@@ -775,9 +775,9 @@ took 75 s at four jobs, the design coming from the compiler cache.
 The clock counts differ because the two simulators draw different random
 numbers from the same seed. About 10,150 of the clocks are the initialization
 of both blocks, during which both programs are loaded. ``top_system_long``
-took 35,791 clocks, 407 s of processor time and 5.33 GB in the simulator
-(``make run-one T=top_system_long``), with 184 table changes under traffic,
-208 bad headers and 1,470 digest records.
+took 35,791 clocks, 345 s to 407 s of processor time and 5.33 to 6.43 GB in
+two runs in the simulator (``make run-one T=top_system_long``), with 184 table
+changes under traffic, 208 bad headers and 1,470 digest records.
 
 Test lists
 ==========
