@@ -756,9 +756,9 @@ One ``top_system`` run at 300 packets cost:
      - 3.75 GB
      - ``make run-one T=top_system``
    * - Verilator
-     - 11,140
-     - 97 s
-     - 97 s
+     - 12,563
+     - 62 s
+     - 62 s
      - 0.08 GB
      - ``make vl-test VL_TESTS=top_system``
 
@@ -766,12 +766,11 @@ The simulator's figures include its compilation of the bench, and its
 processor time was 161 s to 216 s and its peak memory 2.99 to 3.83 GB in
 runs of the same test beside other work. The bench before the tables in
 several stages, the table changes, the bad headers and the digests took
-11,204 clocks and 168 s of processor time in a run on the same machine. The
-Verilator row was measured on that earlier bench and has not been measured
-since. Verilator's figures are the run alone. Its first build of the bench
-took 923 s of wall time, 524 s of processor time and 1.54 GB with one job on a
-machine loaded by other work, and a rebuild after a change to the bench alone
-took 75 s at four jobs, the design coming from the compiler cache.
+11,204 clocks and 168 s of processor time in a run on the same machine.
+Verilator's figures are the run alone. Its first build of the bench took 923 s
+of wall time, 524 s of processor time and 1.54 GB with one job on a machine
+loaded by other work, and a build of the widened bench took 230 s of wall time
+at two jobs with a compiler cache filled by builds of the design.
 The clock counts differ because the two simulators draw different random
 numbers from the same seed. About 10,150 of the clocks are the initialization
 of both blocks, during which both programs are loaded. ``top_system_long``
