@@ -769,8 +769,8 @@ several stages, the table changes, the bad headers and the digests took
 11,204 clocks and 168 s of processor time in a run on the same machine.
 Verilator's figures are the run alone. Its first build of the bench took 923 s
 of wall time, 524 s of processor time and 1.54 GB with one job on a machine
-loaded by other work, and a build of the widened bench took 230 s of wall time
-at two jobs with a compiler cache filled by builds of the design.
+loaded by other work, and a first build of the widened bench took 164 s of
+wall time, 300 s of processor time and 1.58 GB at two jobs.
 The clock counts differ because the two simulators draw different random
 numbers from the same seed. About 10,150 of the clocks are the initialization
 of both blocks, during which both programs are loaded. ``top_system_long``
