@@ -23,6 +23,45 @@ module pzl_sys_test
   localparam int unsigned MissResource = 5;
   localparam bit [15:0] PushedVid = 16'h0ABC;
 
+  // later tables: a ternary and an exact table in each block, in stages apart
+  localparam int unsigned IngressTernStage = 3;
+  localparam int unsigned IngressExactStage = 6;
+  localparam int unsigned EgressTernStage = 2;
+  localparam int unsigned EgressExactStage = 7;
+  localparam bit [4:0] ActRoute = 5'd2;
+  localparam bit [4:0] ActDrop = 5'd3;
+  localparam bit [4:0] ActMcast = 5'd4;
+  localparam bit [4:0] ActMirror = 5'd5;
+  localparam int unsigned TernMcastGroup = 2;
+  localparam int unsigned TernMirrorSession = 2;
+  localparam bit [RID_W-1:0] DroppedRid = 16'h0201;
+
+  // routes of the ingress exact table, and addresses the egress exact table drops
+  localparam bit [31:0] RouteBase = 32'h0A01_0000;
+  localparam int unsigned RouteCount = 12;
+
+  // routes from RouteStatic on, and the addresses past the first RouteCount, are inserted,
+  // deleted or given new action data under traffic, as is one more address of the egress table
+  localparam int unsigned RouteStatic = 8;
+  localparam int unsigned RouteAddresses = 16;
+  localparam int unsigned ChurnEvery = 15;
+
+  // headers that break the interface rules, and the parser error they get
+  localparam int unsigned BadPct = 5;
+  localparam bit [7:0] ParseErrBadHdr = 8'd4;
+
+  // digest types: a routed packet in the ingress, a packet dropped by either egress table
+  localparam bit [7:0] DigestRoute = 8'd1;
+  localparam bit [7:0] DigestRid = 8'd2;
+  localparam bit [7:0] DigestBlocked = 8'd3;
+  localparam int unsigned RouteAdBase = 16;
+  localparam bit [31:0] BlockedBase = 32'h0A02_0000;
+  localparam int unsigned BlockedCount = 4;
+
+  // route ports avoid the mirror sessions' ports, so that no route makes a mirror copy share
+  // its original's port
+  localparam int unsigned RoutePorts[4] = '{1, 2, 4, 5};
+
   string       test_name = "system";
   int unsigned seed = 1;
   longint      test_errors = 0;
@@ -36,6 +75,30 @@ module pzl_sys_test
   // packets planned of each kind
   int unsigned planned_oversize = 0;
   int unsigned planned_same_port_mirror = 0;
+  int unsigned planned_routed = 0;
+  int unsigned planned_tern                 [3] = '{default: 0};
+  int unsigned planned_blocked = 0;
+
+  // the exact tables as software holds them
+  typedef struct {
+    bit [PORT_W-1:0]  port;
+    bit [QUEUE_W-1:0] queue;
+  } route_t;
+
+  pzl_cuckoo   route_table;
+  pzl_cuckoo   blocked_table;
+  route_t      routes               [bit                 [31:0]];
+  bit          blocked              [bit                 [31:0]];
+
+  // addresses whose entries change under traffic; packets to them are checked against the
+  // models only, which apply each write at its place in the stream
+  bit          churned              [bit                 [31:0]];
+  int unsigned churn_ops            [4] = '{default: 0};
+  int unsigned planned_churned = 0;
+
+  // bad headers: byte count 0, above 256, above the packet length
+  int unsigned planned_bad          [3] = '{default: 0};
+  longint      digests_compared = 0;
 
   function automatic void expect_that(bit ok, string msg);
     test_checks++;
@@ -50,12 +113,35 @@ module pzl_sys_test
   endfunction
 
   // register access of one block
+  logic   [31:0] cmd_addr         [2] = '{default: '0};
+  longint        writes_noted = 0;
+
   task automatic write_resp(input int unsigned block, input logic [19:0] addr,
                             input logic [31:0] data, output logic [1:0] resp);
     if (block == Ingress) tb.u_axil_ingress.write(addr, data, 4'hF, resp);
     else tb.u_axil_egress.write(addr, data, 4'hF, resp);
     if (resp == RespOkay) block_model(block).reg_write(addr, data);
+    if (resp == RespOkay && addr == GLOBAL_BASE + 20'(REG_CMD_ADDR)) cmd_addr[block] = data;
+    if (resp == RespOkay && addr == GLOBAL_BASE + 20'(REG_CMD) && data[CMD_OP_LSB+:3] == OP_WRITE)
+      note_write(block, data);
   endtask
+
+  // a table write as issued, with the staging words as the model holds them
+  function automatic void note_write(int unsigned block, logic [31:0] cmd);
+    issued_write_t w;
+    pzl_model      model;
+    model = block_model(block);
+    w.ctrl = '0;
+    w.ctrl.op = OP_WRITE;
+    w.ctrl.stage = STAGE_IDX_W'(cmd[CMD_STAGE_LSB+:4]);
+    w.ctrl.tbl = table_e'(cmd[CMD_TABLE_LSB+:4]);
+    w.ctrl.addr = CTRL_ADDR_W'(cmd_addr[block]);
+    for (int i = 0; i < STAGING_WORDS; i++) w.data[32*i+:32] = model.staging[i];
+    if (tb.u_sb_ingress.selftest && writes_noted == 0) w.ctrl.addr ^= 1'b1;
+    writes_noted++;
+    if (block == Ingress) tb.u_sb_ingress.issued_q.push_back(w);
+    else tb.u_sb_egress.issued_q.push_back(w);
+  endfunction
 
   task automatic wr(input int unsigned block, input logic [19:0] addr, input logic [31:0] data);
     logic [1:0] resp;
@@ -181,18 +267,164 @@ module pzl_sys_test
   // every packet misses the empty exact table of the stage and runs the miss action, which
   // counts and meters it on one resource
   function automatic void miss_stage_prog(inout prog_t prog, input vliw_slot_t slots[NUM_CONT],
-                                          input bit [AD_W-1:0] ad);
+                                          input bit [AD_W-1:0] ad, input int unsigned next);
     int unsigned conts[$];
     stage_cfg_t  cfg;
     mac_key(conts);
-    cfg = exact_cfg(conts, 32'h5EED_0001, TABLE_END, TABLE_END, ActMiss);
+    cfg = exact_cfg(conts, 32'h5EED_0001, 4'(next), 4'(next), ActMiss);
     cfg.miss_ad_addr = MissAdRow;
     cfg.miss_res_idx = MissResource;
     stage_cfg_prog(prog, ProgStage, cfg);
     prog.push_back(reg_item(stage_addr(ProgStage, SREG_ACTION_MAP), 32'h0000_C000));
-    prog.push_back(flip_item(12'(1 << ProgStage)));
     instr_prog(prog, ProgStage, ActMiss, slots);
     ad_prog(prog, ProgStage, MissAdRow, ad);
+  endfunction
+
+  // a ternary table on one container; its entries go in with the table
+  function automatic void tern_stage_prog(inout prog_t prog, input int unsigned stage,
+                                          input int unsigned cont, input int unsigned next);
+    int unsigned                      conts  [              $];
+    int unsigned                      length;
+    bit          [PHV_BYTE_IDX_W-1:0] sel    [EXACT_KEY_BYTES];
+    conts = '{cont};
+    key_select(conts, length, sel);
+    prog.push_back(reg_item(stage_addr(stage, SREG_TABLE_CTRL), {29'h0, MATCH_TERNARY, 1'b1}));
+    prog.push_back(reg_item(stage_addr(stage, SREG_TERN_KEY), 32'(length)));
+    prog.push_back(reg_item(stage_addr(stage, SREG_NEXT_TABLE), {24'h0, 4'(next), 4'(next)}));
+    prog.push_back(reg_item(stage_addr(stage, SREG_MISS_ACTION), 32'h0));
+    for (int j = 0; j < length; j++)
+    prog.push_back(reg_item(stage_addr(stage, SREG_TERN_KEY_SEL + 12'(4 * j)), 32'(sel[j])));
+  endfunction
+
+  function automatic void tern_entry_prog(inout prog_t prog, input int unsigned stage,
+                                          input int unsigned index, input bit [15:0] value,
+                                          input bit [15:0] mask, input bit [4:0] action);
+    tern_entry_t e;
+    e = '0;
+    e.value = TERN_W'(value);
+    e.mask = TERN_W'(mask);
+    e.act.valid = 1'b1;
+    e.act.action = action;
+    prog.push_back(cmd_item(OP_WRITE, stage, TBL_TCAM, index, CTRL_DATA_BITS'(e), 12));
+  endfunction
+
+  function automatic stage_cfg_t exact_stage_cfg(int unsigned next);
+    int unsigned conts[$];
+    ipv4_key(conts);
+    return exact_cfg(conts, 32'h5EED_0002, 4'(next), 4'(next), 5'd0);
+  endfunction
+
+  function automatic void one_slot_prog(inout prog_t prog, input int unsigned stage,
+                                        input bit [4:0] action, input int unsigned cont,
+                                        input vliw_slot_t slot);
+    vliw_slot_t slots[NUM_CONT];
+    foreach (slots[c]) slots[c] = '0;
+    slots[cont] = slot;
+    instr_prog(prog, stage, action, slots);
+  endfunction
+
+  function automatic vliw_slot_t drop_slot();
+    return vliw_slot(VOP_OR, BSRC_IMM, 0, 16'(1 << FLAG_DROP_BIT), group_index(C_FLAGS));
+  endfunction
+
+  // a drop that also asks for a digest record
+  function automatic void drop_digest_prog(inout prog_t prog, input int unsigned stage,
+                                           input bit [4:0] action, input bit [7:0] kind);
+    vliw_slot_t slots[NUM_CONT];
+    foreach (slots[c]) slots[c] = '0;
+    slots[C_FLAGS] = drop_slot();
+    slots[C_DIGEST_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'(kind));
+    instr_prog(prog, stage, action, slots);
+  endfunction
+
+  function automatic void digest_list_prog(inout prog_t prog, input bit [7:0] kind,
+                                           input int unsigned conts[$]);
+    foreach (conts[i]) begin
+      prog.push_back(reg_item(
+                     DIGEST_BASE + GREG_FIELD + DIGEST_FIELD_SPAN * (kind - 1) + 4 * i,
+                     {
+                       1'b1, 23'h0, 8'(conts[i])
+                     }
+                     ));
+    end
+  endfunction
+
+  // port in action-data half 0 and queue in byte 2
+  function automatic bit [AD_W-1:0] route_ad(route_t r);
+    bit [AD_W-1:0] ad;
+    ad = '0;
+    ad[15:0] = 16'(r.port);
+    ad[23:16] = 8'(r.queue);
+    return ad;
+  endfunction
+
+  function automatic void route_prog(inout prog_t prog, input int unsigned index, input route_t r);
+    bit [31:0] addr;
+    addr = RouteBase + 32'(index);
+    ad_prog(prog, IngressExactStage, RouteAdBase + index, route_ad(r));
+    void'(route_table.insert(
+        prog, EXACT_KEY_W'(addr), ActRoute, AD_ADDR_W'(RouteAdBase + index), 0
+    ));
+    routes[addr] = r;
+  endfunction
+
+  // ingress tables past stage 0: the ternary table on the UDP destination port's high byte
+  // drops, multicasts or mirrors, and the exact table on the IPv4 destination picks port and
+  // queue
+  function automatic void ingress_tables_prog(inout prog_t prog);
+    vliw_slot_t slots[NUM_CONT];
+    tern_stage_prog(prog, IngressTernStage, C_UDP_DPORT, IngressExactStage);
+    stage_cfg_prog(prog, IngressExactStage, exact_stage_cfg(TABLE_END));
+    prog.push_back(flip_item(
+                   12'((1 << ProgStage) | (1 << IngressTernStage) | (1 << IngressExactStage))));
+
+    one_slot_prog(prog, IngressTernStage, ActDrop, C_FLAGS, drop_slot());
+    one_slot_prog(prog, IngressTernStage, ActMcast, C_MCAST, vliw_slot(
+                  VOP_SET, BSRC_IMM, 0, 16'(TernMcastGroup)));
+    one_slot_prog(prog, IngressTernStage, ActMirror, C_MIRROR, vliw_slot(
+                  VOP_SET, BSRC_IMM, 0, 16'(TernMirrorSession)));
+    tern_entry_prog(prog, IngressTernStage, 0, 16'hD000, 16'hFF00, ActDrop);
+    tern_entry_prog(prog, IngressTernStage, 1, 16'hD200, 16'hFE00, ActMcast);
+    tern_entry_prog(prog, IngressTernStage, 2, 16'hD000, 16'hF000, ActMirror);
+
+    foreach (slots[c]) slots[c] = '0;
+    slots[C_EGRESS_PORT] = vliw_slot(VOP_SET, BSRC_ACTION_DATA, 0);
+    slots[C_QUEUE] = vliw_slot(VOP_SET, BSRC_ACTION_DATA, 2);
+    slots[C_DIGEST_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'(DigestRoute));
+    instr_prog(prog, IngressExactStage, ActRoute, slots);
+    digest_list_prog(prog, DigestRoute, '{C_IPV4_DST, C_EGRESS_PORT, C_QUEUE});
+    route_table = new(IngressExactStage, exact_stage_cfg(TABLE_END));
+    for (int i = 0; i < RouteCount; i++) begin
+      route_t r;
+      r.port  = PORT_W'(route_port(i));
+      r.queue = QUEUE_W'($urandom_range(TM_QUEUES - 1, 0));
+      route_prog(prog, i, r);
+    end
+  endfunction
+
+  // egress tables past stage 0: the ternary table drops one replication id and the exact
+  // table drops a few IPv4 destinations
+  function automatic void egress_tables_prog(inout prog_t prog);
+    tern_stage_prog(prog, EgressTernStage, C_RID, EgressExactStage);
+    stage_cfg_prog(prog, EgressExactStage, exact_stage_cfg(TABLE_END));
+    prog.push_back(flip_item(
+                   12'((1 << ProgStage) | (1 << EgressTernStage) | (1 << EgressExactStage))));
+
+    drop_digest_prog(prog, EgressTernStage, ActDrop, DigestRid);
+    tern_entry_prog(prog, EgressTernStage, 0, 16'(DroppedRid), 16'hFFFF, ActDrop);
+    digest_list_prog(prog, DigestRid, '{C_RID, C_EGRESS_PORT});
+
+    drop_digest_prog(prog, EgressExactStage, ActDrop, DigestBlocked);
+    digest_list_prog(prog, DigestBlocked, '{C_IPV4_DST, C_DEQ_DEPTH, C_COPY});
+    blocked_table = new(EgressExactStage, exact_stage_cfg(TABLE_END));
+    for (int i = 0; i < BlockedCount; i++) begin
+      void'(blocked_table.insert(prog, EXACT_KEY_W'(BlockedBase + 32'(i)), ActDrop, 0, 0));
+      blocked[BlockedBase+32'(i)] = 1'b1;
+    end
+  endfunction
+
+  function automatic int unsigned route_port(int unsigned index);
+    return RoutePorts[(index*7+$urandom_range(3, 0))%4];
   endfunction
 
   // a VLAN tag pushed on every packet, and the TM's decisions taken from header fields
@@ -217,7 +449,8 @@ module pzl_sys_test
     slots[W_BASE+51] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_TS_LO));
     ad = '0;
     ad[31:0] = 32'hB21D_6E00;
-    miss_stage_prog(prog, slots, ad);
+    miss_stage_prog(prog, slots, ad, IngressTernStage);
+    ingress_tables_prog(prog);
   endfunction
 
   // the egress intrinsic containers written into the header and the user words, and a drop
@@ -245,7 +478,8 @@ module pzl_sys_test
     slots[W_BASE+51] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_MTIME_LO));
     slots[W_BASE+52] = vliw_slot(VOP_ADD, BSRC_IMM, 0, 16'h1, 48);
     slots[W_BASE+53] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, 50);
-    miss_stage_prog(prog, slots, '0);
+    miss_stage_prog(prog, slots, '0, EgressTernStage);
+    egress_tables_prog(prog);
   endfunction
 
   // the TM's groups and sessions; session 1 sends to the port that its originals mostly use
@@ -281,16 +515,78 @@ module pzl_sys_test
     return $urandom_range(MAX_QUEUED_LEN, 16370);
   endfunction
 
+  // what the programs decide for a packet, from the stimulus and the tables as software holds
+  // them
+  typedef struct {
+    bit [PORT_W-1:0]  port;
+    bit [QUEUE_W-1:0] queue;
+    bit [15:0]        mcast;
+    bit [15:0]        mirror;
+    bit               drop;
+    int               tern_hit;
+    bit               routed;
+    bit               settled;
+  } decision_t;
+
+  function automatic decision_t ingress_decision(byte unsigned bytes[$]);
+    decision_t        d;
+    bit        [ 7:0] high;
+    bit        [31:0] dst;
+    d.port = PORT_W'(bytes[35] & 8'h07);
+    d.queue = QUEUE_W'(bytes[15] & 8'h03);
+    d.mcast = 16'(bytes[37] & 8'h03);
+    d.mirror = 16'(bytes[19] & 8'h03);
+    d.drop = bytes[22][0];
+    d.tern_hit = -1;
+    d.routed = 1'b0;
+    d.settled = 1'b1;
+    high = bytes[36];
+    if (high == 8'hD0) begin
+      d.drop = 1'b1;
+      d.tern_hit = 0;
+    end else if ((high & 8'hFE) == 8'hD2) begin
+      d.mcast = 16'(TernMcastGroup);
+      d.tern_hit = 1;
+    end else if ((high & 8'hF0) == 8'hD0) begin
+      d.mirror   = 16'(TernMirrorSession);
+      d.tern_hit = 2;
+    end
+    dst = bytes32(bytes, 30);
+    if (churned.exists(dst)) begin
+      d.settled = 1'b0;
+    end else if (routes.exists(dst)) begin
+      d.port   = routes[dst].port;
+      d.queue  = routes[dst].queue;
+      d.routed = 1'b1;
+    end
+    return d;
+  endfunction
+
+  // a packet queued by the ingress, dropped by the egress
+  function automatic bit egress_drop(tm_copy_t c, byte unsigned queued[$]);
+    return queued[26][1] || c.rid == DroppedRid || blocked.exists(bytes32(queued, 34));
+  endfunction
+
+  function automatic bit egress_settled(byte unsigned queued[$]);
+    return !churned.exists(bytes32(queued, 34));
+  endfunction
+
   task automatic send_packet();
-    byte unsigned       bytes   [$];
-    hdr_in_t            h;
-    int unsigned        length;
-    int unsigned        session;
-    int unsigned        port;
-    int unsigned        group;
-    bit           [7:0] ttl;
-    bit           [7:0] tos;
-    length = draw_length();
+    byte unsigned        bytes      [$];
+    hdr_in_t             h;
+    int unsigned         length;
+    int unsigned         session;
+    int unsigned         port;
+    int unsigned         group;
+    bit           [ 7:0] ttl;
+    bit           [ 7:0] tos;
+    bit           [ 7:0] dport_high;
+    bit           [31:0] dst;
+    decision_t           d;
+    int unsigned         pick;
+    int                  bad;
+    bad = ($urandom_range(99, 0) < BadPct) ? int'($urandom_range(2, 0)) : -1;
+    length = (bad >= 0) ? $urandom_range(200, 64) : draw_length();
     session = ($urandom_range(99, 0) < 30) ? $urandom_range(3, 1) : 0;
     group = ($urandom_range(99, 0) < 20) ? $urandom_range(3, 1) : 0;
     port = $urandom_range(TM_PORTS - 1, 0);
@@ -298,11 +594,19 @@ module pzl_sys_test
     ttl = 8'($urandom_range(255, 16)) & 8'hFC;
     if ($urandom_range(99, 0) < 5) ttl[0] = 1'b1;
     if ($urandom_range(99, 0) < 6) ttl[1] = 1'b1;
-    tos = 8'($urandom);
-    if (!ttl[0] && length + 4 > MAX_QUEUED_LEN) planned_oversize++;
-    if (!ttl[0] && length + 4 <= MAX_QUEUED_LEN && session != 0 && group == 0 &&
-        port == SessionPorts[session])
-      planned_same_port_mirror++;
+    tos  = 8'($urandom);
+
+    // destinations: routes, addresses the egress drops, others
+    pick = $urandom_range(99, 0);
+    if (pick < 30) dst = RouteBase + 32'($urandom_range(RouteAddresses - 1, 0));
+    else if (pick < 35) dst = BlockedBase + 32'($urandom_range(BlockedCount, 0));
+    else dst = {8'd192, 8'd168, 16'($urandom)};
+
+    // a packet to a churned route keeps to the route ports whichever entry it meets, so that
+    // the mirror copies that share their original's port stay known
+    if (churned.exists(dst)) port = RoutePorts[$urandom_range(3, 0)];
+    dport_high = 8'($urandom);
+    if ($urandom_range(99, 0) < 12) dport_high = 8'hD0 | 8'($urandom_range(15, 0));
 
     // ethernet, ipv4 and udp headers, then the payload
     repeat (6) bytes.push_back(8'($urandom));
@@ -319,19 +623,36 @@ module pzl_sys_test
     bytes.push_back(8'h00);
     bytes.push_back(ttl);
     bytes.push_back(8'd17);
-    repeat (10) bytes.push_back(8'($urandom));
+    repeat (6) bytes.push_back(8'($urandom));
+    for (int i = 3; i >= 0; i--) bytes.push_back(dst[8*i+:8]);
     bytes.push_back(8'($urandom));
     bytes.push_back(8'({$urandom_range(31, 0), 3'(port)}));
-    bytes.push_back(8'($urandom));
+    bytes.push_back(dport_high);
     bytes.push_back(8'({$urandom_range(63, 0), 2'(group)}));
     bytes.push_back(8'((length - 34) >> 8));
     bytes.push_back(8'(length - 34));
     repeat (2) bytes.push_back(8'($urandom));
     while (bytes.size() < length) bytes.push_back(8'($urandom));
 
+    d = ingress_decision(bytes);
+    if (bad < 0) begin
+      if (!d.drop && length + 4 > MAX_QUEUED_LEN) planned_oversize++;
+      if (!d.drop && length + 4 <= MAX_QUEUED_LEN && d.mirror != 0 && d.mcast == 0 &&
+        d.port == SessionPorts[d.mirror])
+        planned_same_port_mirror++;
+      if (d.routed) planned_routed++;
+      if (!d.settled) planned_churned++;
+      if (d.tern_hit >= 0) planned_tern[d.tern_hit]++;
+      if (blocked.exists(dst)) planned_blocked++;
+    end
+
     h = '{default: '0};
     for (int i = 0; i < HDR_BYTES && i < length; i++) h.data[8*i+:8] = bytes[i];
     h.byte_count = HDR_LEN_W'((length > HDR_BYTES) ? HDR_BYTES : length);
+    if (bad == 0) h.byte_count = '0;
+    if (bad == 1) h.byte_count = HDR_LEN_W'($urandom_range((1 << HDR_LEN_W) - 1, HDR_BYTES + 1));
+    if (bad == 2) h.byte_count = HDR_LEN_W'($urandom_range(HDR_BYTES, length + 1));
+    if (bad >= 0) planned_bad[bad]++;
     h.pkt_len = PKT_LEN_W'(length);
     h.port = PORT_W'($urandom_range(63, 0));
     // the MAC's stamp, now and then a little behind the last one
@@ -343,8 +664,8 @@ module pzl_sys_test
     sent++;
   endtask
 
-  // Both programs are fixed, so what they do to each packet follows from the stimulus and the
-  // TM's record of the copy alone. These checks use neither model.
+  // What both programs do to each packet follows from the stimulus, the tables as the test wrote
+  // them and the TM's record of the copy. These checks use neither model.
 
   longint stimulus_checks = 0;
   longint stimulus_errors = 0;
@@ -367,10 +688,15 @@ module pzl_sys_test
 
   // ingress: a VLAN tag pushed after the source MAC, the TM's decisions from header fields
   function automatic void check_ingress(block_out_t o, byte unsigned original[$]);
-    tm_meta_t word;
-    string    what;
+    tm_meta_t  word;
+    string     what;
+    decision_t d;
     word = tm_meta_t'(o.seen.meta);
     what = $sformatf("ingress packet %0d:", o.seq);
+    if (bad_header(o.hdr)) begin
+      check_bad_ingress(o, word, what, original.size());
+      return;
+    end
     stimulus_check(
         word.payload_off == 42 && word.emitted_len == 46 && o.seen.hdr_len == 46 &&
                    word.parse_err == 0,
@@ -394,15 +720,18 @@ module pzl_sys_test
       stimulus_check(o.seen.hdr[8*(i+4)+:8] == original[i], $sformatf(
                      "%s header byte %0d moved to %0d", what, i, i + 4));
     end
-    stimulus_check(word.egress_port == PORT_W'(original[35] & 8'h07), $sformatf(
-                   "%s egress_port %0d", what, word.egress_port));
-    stimulus_check(word.egress_queue == (original[15] & 8'h03), $sformatf(
-                   "%s egress_queue %0d", what, word.egress_queue));
-    stimulus_check(word.mcast == 16'(original[37] & 8'h03), $sformatf(
-                   "%s mcast %0d", what, word.mcast));
-    stimulus_check(word.mirror == 16'(original[19] & 8'h03), $sformatf(
-                   "%s mirror %0d", what, word.mirror));
-    stimulus_check(word.drop == original[22][0], $sformatf("%s drop %0d", what, word.drop));
+    d = ingress_decision(original);
+    if (d.settled) begin
+      stimulus_check(word.egress_port == d.port, $sformatf(
+                     "%s egress_port %0d, expected %0d", what, word.egress_port, d.port));
+      stimulus_check(word.egress_queue == d.queue, $sformatf(
+                     "%s egress_queue %0d, expected %0d", what, word.egress_queue, d.queue));
+    end
+    stimulus_check(word.mcast == d.mcast, $sformatf(
+                   "%s mcast %0d, expected %0d", what, word.mcast, d.mcast));
+    stimulus_check(word.mirror == d.mirror, $sformatf(
+                   "%s mirror %0d, expected %0d", what, word.mirror, d.mirror));
+    stimulus_check(word.drop == d.drop, $sformatf("%s drop %0d", what, word.drop));
     stimulus_check(
         word.in_port == o.hdr.port && word.pkt_len == PKT_LEN_W'(original.size()) &&
                    word.timestamp == o.hdr.timestamp,
@@ -412,22 +741,48 @@ module pzl_sys_test
                    $sformatf("%s user words", what));
   endfunction
 
+  function automatic bit bad_header(hdr_in_t h);
+    return h.byte_count == 0 || h.byte_count > HDR_BYTES || h.byte_count > h.pkt_len;
+  endfunction
+
+  // a bad header is not parsed, so only what the ingress writes can be foretold; the TM's
+  // count of mirror copies on their original's port takes such a packet from its checked word
+  function automatic void check_bad_ingress(block_out_t o, tm_meta_t word, string what,
+                                            int unsigned length);
+    stimulus_check(
+        word.parse_err == ParseErrBadHdr && word.payload_off == 0, $sformatf(
+        "%s bad header: parse error %0d, payload_off %0d", what, word.parse_err, word.payload_off));
+    stimulus_check(
+        word.in_port == o.hdr.port && word.pkt_len == PKT_LEN_W'(length) &&
+                   word.timestamp == o.hdr.timestamp,
+        $sformatf("%s bad header: in_port, pkt_len or timestamp", what));
+    stimulus_check(word.user[2] == 32'hB21D_6E00 && word.user[3] == o.hdr.timestamp[31:0],
+                   $sformatf("%s bad header: user words", what));
+    if (!word.drop && word.mirror >= 1 && word.mirror <= 3 && word.mcast == 0 &&
+        word.egress_port == SessionPorts[word.mirror])
+      planned_same_port_mirror++;
+  endfunction
+
   // egress: the TM's record of the copy written into the header and the user words
   function automatic void check_egress(block_out_t o, tm_copy_t c, tm_packet_t p);
     tm_meta_t        word;
     tm_meta_t        ingress_word;
     string           what;
     bit       [15:0] queued_len;
+    bit              bad;
     word = tm_meta_t'(o.seen.meta);
     ingress_word = tm_meta_t'(p.meta);
     queued_len = 16'(p.bytes.size());
     what = $sformatf("egress packet %0d (copy %0d of packet %0d):", o.seq, c.copy, c.packet);
-    stimulus_check(word.drop == p.bytes[26][1], $sformatf("%s drop %0d", what, word.drop));
+    bad = ingress_word.parse_err != 0;
+    if (egress_settled(p.bytes) && !bad)
+      stimulus_check(word.drop == egress_drop(c, p.bytes), $sformatf("%s drop %0d", what, word.drop
+                     ));
     stimulus_check(
         word.egress_port == c.port && word.egress_queue == c.queue &&
                    word.mcast == ingress_word.mcast && word.mirror == ingress_word.mirror &&
                    word.in_port == ingress_word.in_port && word.pkt_len == PKT_LEN_W'(queued_len) &&
-                   word.timestamp == c.deq_timestamp && word.parse_err == 0,
+                   word.timestamp == c.deq_timestamp && (bad || word.parse_err == 0),
         $sformatf("%s metadata fields", what));
     stimulus_check(
         word.user[0] == c.enq_timestamp[31:0] &&
@@ -437,7 +792,7 @@ module pzl_sys_test
                    word.user[5] == ingress_word.user[2] &&
                    word.user[6] == ingress_word.user[6] && word.user[7] == ingress_word.user[7],
         $sformatf("%s user words", what));
-    if (word.drop) return;
+    if (word.drop || bad) return;
     stimulus_check(o.seen.hdr_len == 46 && word.payload_off == 46, $sformatf(
                    "%s length %0d, payload_off %0d", what, o.seen.hdr_len, word.payload_off));
     stimulus_check(
@@ -610,6 +965,75 @@ module pzl_sys_test
     end
   endtask
 
+  // table writes under traffic
+
+  // commands one at a time, as software waits for each before staging the next
+  task automatic issue(input int unsigned block, input prog_t prog);
+    /*verilator no_inline_task*/
+    reg_write_t writes[$];
+    prog_t      one;
+    foreach (prog[n]) begin
+      one = '{prog[n]};
+      writes.delete();
+      expand(one, writes);
+      foreach (writes[i]) wr(block, writes[i].addr, writes[i].data);
+      if (prog[n].kind == ITEM_CMD) wait_cmd_idle(block);
+    end
+  endtask
+
+  // one change: a route inserted, deleted or given new action data, or the extra egress
+  // address inserted or deleted
+  task automatic churn_once();
+    /*verilator no_inline_task*/
+    prog_t              prog;
+    int unsigned        index;
+    bit          [31:0] addr;
+    route_t             r;
+    if ($urandom_range(3, 0) == 0) begin
+      addr = BlockedBase + 32'(BlockedCount);
+      if (blocked.exists(addr)) begin
+        void'(blocked_table.remove(prog, EXACT_KEY_W'(addr)));
+        blocked.delete(addr);
+      end else begin
+        void'(blocked_table.insert(prog, EXACT_KEY_W'(addr), ActDrop, 0, 0));
+        blocked[addr] = 1'b1;
+      end
+      issue(Egress, prog);
+      churn_ops[3]++;
+      return;
+    end
+    index = $urandom_range(RouteAddresses - 1, RouteStatic);
+    addr = RouteBase + 32'(index);
+    r.port = PORT_W'(route_port(index));
+    r.queue = QUEUE_W'($urandom_range(TM_QUEUES - 1, 0));
+    if (!routes.exists(addr)) begin
+      route_prog(prog, index, r);
+      churn_ops[0]++;
+    end else if ($urandom_range(1, 0) == 0) begin
+      void'(route_table.remove(prog, EXACT_KEY_W'(addr)));
+      routes.delete(addr);
+      churn_ops[1]++;
+    end else begin
+      ad_prog(prog, IngressExactStage, RouteAdBase + index, route_ad(r));
+      routes[addr] = r;
+      churn_ops[2]++;
+    end
+    issue(Ingress, prog);
+  endtask
+
+  task automatic churn(input int unsigned packets);
+    /*verilator no_inline_task*/
+    longint next = ChurnEvery;
+    while (sent < longint'(packets)) begin
+      if (sent >= next) begin
+        churn_once();
+        next = sent + ChurnEvery;
+      end else begin
+        @(posedge tb.clk);
+      end
+    end
+  endtask
+
   // run
 
   task automatic start_blocks();
@@ -664,12 +1088,48 @@ module pzl_sys_test
     repeat (20) @(posedge tb.clk);
   endtask
 
+  // digest records of one block in order against its model
+  function automatic void compare_digests(int unsigned block);
+    digest_rec_t seen_q          [$];
+    digest_rec_t expected_q      [$];
+    int unsigned bad_records = 0;
+    if (block == Ingress) begin
+      seen_q = tb.u_sink_ingress.rec_q;
+      expected_q = tb.u_sb_ingress.dig_q;
+    end else begin
+      seen_q = tb.u_sink_egress.rec_q;
+      expected_q = tb.u_sb_egress.dig_q;
+    end
+    expect_that(
+        seen_q.size() == expected_q.size(), $sformatf(
+        "%s: %0d digest records, model %0d", BlockNames[block], seen_q.size(), expected_q.size()));
+    if (tb.u_sb_ingress.selftest && expected_q.size() != 0) expected_q[0].bytes[0] ^= 8'h01;
+    for (int i = 0; i < seen_q.size() && i < expected_q.size(); i++) begin
+      digests_compared++;
+      if (seen_q[i].bytes != expected_q[i].bytes) begin
+        bad_records++;
+        if (bad_records <= 5) begin
+          string text = "";
+          for (int b = 0; b < seen_q[i].bytes.size(); b++)
+          text = {text, $sformatf(" %02h", seen_q[i].bytes[b])};
+          text = {text, " /"};
+          for (int b = 0; b < expected_q[i].bytes.size(); b++)
+          text = {text, $sformatf(" %02h", expected_q[i].bytes[b])};
+          $display("test: %s digest %0d (seen / model):%s", BlockNames[block], i, text);
+        end
+      end
+    end
+    expect_that(bad_records == 0, $sformatf(
+                "%s: %0d digest records differ from the model", BlockNames[block], bad_records));
+  endfunction
+
   task automatic check_block_registers(input int unsigned block);
     /*verilator no_inline_task*/
-    logic   [31:0] value;
-    longint        ins;
-    longint        outs;
-    longint        outstanding;
+    logic        [31:0] value;
+    longint             ins;
+    longint             outs;
+    longint             outstanding;
+    int unsigned        bad_sent;
     ins = (block == Ingress) ? tb.u_sb_ingress.pkts_in : tb.u_sb_egress.pkts_in;
     outs = (block == Ingress) ? tb.u_sb_ingress.pkts_out : tb.u_sb_egress.pkts_out;
     outstanding = (block == Ingress) ? tb.u_tm.granted - tb.u_tm.received :
@@ -679,7 +1139,10 @@ module pzl_sys_test
     rd(block, GLOBAL_BASE + 20'(REG_CREDITS), value);
     expect_that(longint'(value) == outstanding, $sformatf(
                 "%s: CREDITS %0d, %0d outstanding", BlockNames[block], value, outstanding));
-    rd_expect(block, GLOBAL_BASE + 20'(REG_ERR_STATUS), 32'h0, "ERR_STATUS");
+    bad_sent = (block == Ingress) ? planned_bad[0] + planned_bad[1] + planned_bad[2] : 0;
+    rd_expect(block, GLOBAL_BASE + 20'(REG_ERR_STATUS),
+              (bad_sent != 0) ? 32'(1) << ERR_BAD_HDR_BIT : 32'h0, "ERR_STATUS");
+    rd_expect(block, GLOBAL_BASE + 20'(REG_BAD_HDR), 32'(bad_sent), "BAD_HDR");
     rd_expect(block, GLOBAL_BASE + 20'(REG_ID), (block == Ingress) ? ID_VALUE : ID_EGRESS_VALUE,
               "ID");
   endtask
@@ -703,18 +1166,25 @@ module pzl_sys_test
     tm_tables();
 
     start_blocks();
+    for (int i = RouteStatic; i < RouteAddresses; i++) churned[RouteBase+32'(i)] = 1'b1;
+    churned[BlockedBase+32'(BlockedCount)] = 1'b1;
     traffic_start = tb.cycle;
-    for (int unsigned i = 0; i < packets; i++) begin
-      send_packet();
-      // the dequeue side slows for a while, so that queues fill
-      if (i == packets / 3) tb.u_tm.deq_gap_pct = 85;
-      if (i == packets / 2) tb.u_tm.deq_gap_pct = 5;
-    end
+    fork
+      for (int unsigned i = 0; i < packets; i++) begin
+        send_packet();
+        // the dequeue side slows for a while, so that queues fill
+        if (i == packets / 3) tb.u_tm.deq_gap_pct = 85;
+        if (i == packets / 2) tb.u_tm.deq_gap_pct = 5;
+      end
+      churn(packets);
+    join
     drain(200000 + 200 * longint'(packets));
     $display("test: traffic took %0d clocks", tb.cycle - traffic_start);
 
     check_block_registers(Ingress);
     check_block_registers(Egress);
+    compare_digests(Ingress);
+    compare_digests(Egress);
     compare_arrays();
     read_touched(Ingress);
     read_touched(Egress);
@@ -750,13 +1220,38 @@ module pzl_sys_test
                   tb.u_tm.same_port_mirrors > 0,
           "multicast and mirror copies");
     end
+    if (packets >= 200) begin
+      expect_that(planned_routed != 0, "no packet routed by the ingress exact table");
+      expect_that(planned_blocked != 0, "no packet to an address that the egress drops");
+      foreach (planned_tern[i])
+      expect_that(planned_tern[i] != 0, $sformatf("no packet for ternary entry %0d", i));
+      foreach (churn_ops[i])
+      expect_that(churn_ops[i] != 0, $sformatf("no table change of kind %0d under traffic", i));
+      expect_that(planned_churned != 0, "no packet to a churned address");
+    end
     if ($test$plusargs("time_wrap"))
       expect_that(tb.u_tm.now(tb.cycle) < tb.u_tm.time_base, "time stamps never wrapped");
     expect_that(rows_nonzero >= 4, $sformatf("%0d register rows hold state", rows_nonzero));
     expect_that(
-        tb.u_sink_ingress.records == 0 && tb.u_sink_egress.records == 0 &&
-                tb.u_sb_ingress.dig_expected == 0 && tb.u_sb_egress.dig_expected == 0,
-        "no digest record from either program");
+        tb.u_sb_ingress.issued_q.size() == 0 && tb.u_sb_egress.issued_q.size() == 0 &&
+            tb.u_sb_ingress.writes_compared + tb.u_sb_egress.writes_compared == writes_noted &&
+            writes_noted != 0,
+        $sformatf(
+        "%0d table writes issued, %0d and %0d write slots compared",
+        writes_noted,
+        tb.u_sb_ingress.writes_compared,
+        tb.u_sb_egress.writes_compared
+        ));
+    if (packets >= 200) begin
+      expect_that(tb.u_sb_ingress.dig_expected != 0 && tb.u_sb_egress.dig_expected != 0,
+                  "digest records from both programs");
+      foreach (planned_bad[i])
+      expect_that(planned_bad[i] != 0, $sformatf("no bad header of kind %0d", i));
+    end
+    $display(
+        "test: %0d bad headers (byte count 0, above %0d, above the packet length), %0d and %0d digest records, %0d compared",
+        planned_bad[0] + planned_bad[1] + planned_bad[2], HDR_BYTES, tb.u_sink_ingress.records,
+        tb.u_sink_egress.records, digests_compared);
 
     $display("test: packets sent %0d, ingress compared %0d, latency %0d..%0d", sent,
              tb.u_sb_ingress.compared, tb.u_sb_ingress.lat_min, tb.u_sb_ingress.lat_max);
@@ -769,6 +1264,14 @@ module pzl_sys_test
         "test: egress compared %0d, latency %0d..%0d, transmitted %0d (%0d bytes), egress drops %0d",
         tb.u_sb_egress.compared, tb.u_sb_egress.lat_min, tb.u_sb_egress.lat_max,
         tb.u_tm.transmitted, tb.u_tm.wire_bytes, tb.u_tm.egress_drops);
+    $display(
+        "test: planned %0d routed, %0d ternary drops, %0d ternary multicasts, %0d ternary mirrors, %0d to egress-dropped addresses",
+        planned_routed, planned_tern[0], planned_tern[1], planned_tern[2], planned_blocked);
+    $display(
+        "test: under traffic %0d route inserts, %0d deletes, %0d action-data changes, %0d egress table changes, %0d packets to churned addresses",
+        churn_ops[0], churn_ops[1], churn_ops[2], churn_ops[3], planned_churned);
+    $display("test: %0d table writes issued, %0d and %0d write slots compared", writes_noted,
+             tb.u_sb_ingress.writes_compared, tb.u_sb_egress.writes_compared);
     $display("test: %0d register rows compared, %0d hold state, %0d differ, %0d rows read back",
              rows_compared, rows_nonzero, rows_bad, touched_reads);
 
