@@ -17,6 +17,7 @@ localparam string RsMustCover[6] = '{
     "meter green",
     "meter red"
 };
+localparam int unsigned RsShortEmitStep = 8;
 localparam logic [1:0] RsOkay = 2'b00;
 localparam logic [1:0] RsSlverr = 2'b10;
 
@@ -56,7 +57,7 @@ bit                 rs_first_wstage;
 
 bit          [11:0] rs_stage_offsets      [         $];
 bit                 rs_short_readback = 1'b0;
-int unsigned        rs_middle_stage = 0;
+int unsigned        rs_full_stage = 0;
 int unsigned        rs_resets = 0;
 int unsigned        rs_sweeps = 0;
 longint             rs_reg_reads = 0;
@@ -533,6 +534,14 @@ task automatic rs_table_read(input int unsigned k, input table_e tbl, input int 
             ));
 endtask
 
+// the one table read in a stage of a short run: one with rows written before the reset if any
+function automatic int unsigned rs_sweep_table(int unsigned k);
+  int unsigned written[$];
+  for (int t = 0; t < RsTables; t++) if (rs_written[k][t].size() != 0) written.push_back(t);
+  if (written.size() != 0) return written[(rs_sweeps + k) % written.size()];
+  return (rs_sweeps + k) % RsTables;
+endfunction
+
 // one row per stage and table
 task automatic rs_table_sweep(input int unsigned first, input int unsigned last, input bit targets);
   /*verilator no_inline_task*/
@@ -542,6 +551,7 @@ task automatic rs_table_sweep(input int unsigned first, input int unsigned last,
       int unsigned size;
       int unsigned quarter;
       int unsigned rows    [$];
+      if (rs_short_readback && k != rs_full_stage && t != rs_sweep_table(k)) continue;
       tbl = table_e'(t);
       size = rs_table_size(tbl);
       quarter = (rs_sweeps + k + t) % 4;
@@ -587,6 +597,8 @@ task automatic rs_parser_regs();
   for (int i = 0; i < PARSER_ENTRY_WORDS; i++)
     rs_read_model(PARSER_BASE + 20'(PREG_STAGING) + 20'(4 * i));
   entries = rp_pindex;
+  if (rs_short_readback)
+    while (entries.size() > 4) entries.delete($urandom_range(entries.size() - 1, 0));
   repeat (4) entries.push_back($urandom_range(PARSER_ENTRIES - 1, 0));
   foreach (entries[i]) begin
     tb.u_drv.parser_load(entries[i]);
@@ -595,32 +607,40 @@ task automatic rs_parser_regs();
   end
 endtask
 
-// shadow bank of every stage, or of the first, the last and one between them
-function automatic bit rs_bank_read(int unsigned k);
-  return !rs_short_readback || k == 0 || k == NUM_STAGES - 1 || k == rs_middle_stage;
-endfunction
-
+// shadow bank of every stage, or of one stage and a single register of each other one
 task automatic rs_stage_regs(input bit [31:0] active);
   /*verilator no_inline_task*/
   for (int k = 0; k < NUM_STAGES; k++) begin
-    rs_read_model(tb.u_drv.stage_addr(k, SREG_DEPENDENCY));
+    if (!rs_short_readback || active == 0) rs_read_model(tb.u_drv.stage_addr(k, SREG_DEPENDENCY));
     rs_read_check(tb.u_drv.stage_addr(k, SREG_STATUS), active, 32'hFFFF_FFFF, "STAGE_STATUS");
-    if (rs_bank_read(k))
+    if (!rs_short_readback || k == rs_full_stage)
       foreach (rs_stage_offsets[i]) rs_read_model(tb.u_drv.stage_addr(k, rs_stage_offsets[i]));
+    else
+      rs_read_model(tb.u_drv.stage_addr(
+                    k, rs_stage_offsets[$urandom_range(rs_stage_offsets.size()-1, 0)]));
   end
 endtask
 
 // deparser and digest registers
 task automatic rs_output_regs();
   /*verilator no_inline_task*/
-  for (int i = 0; i < EMIT_ENTRIES; i++) begin
+  int unsigned emit_step;
+  int unsigned field_step;
+  emit_step  = rs_short_readback ? RsShortEmitStep : 1;
+  field_step = rs_short_readback ? DIGEST_FIELDS : 1;
+  for (int first = 0; first < EMIT_ENTRIES; first += emit_step) begin
     logic [19:0] addr;
+    int unsigned i;
+    i = first + ((emit_step > 1) ? $urandom_range(emit_step - 1, 0) : 0);
     addr = DEPARSER_BASE + 20'(DREG_EMIT) + 20'(4 * i);
     rs_read_check(addr, tb.u_sb.model.reg_read(addr), 32'h8000_0000, "EMIT");
   end
   for (int t = 0; t < DIGEST_TYPES; t++) begin
-    for (int i = 0; i < DIGEST_FIELDS; i++)
-    rs_read_model(DIGEST_BASE + 20'(GREG_FIELD) + 20'(DIGEST_FIELD_SPAN * t + 4 * i));
+    for (int first = 0; first < DIGEST_FIELDS; first += field_step) begin
+      int unsigned i;
+      i = first + ((field_step > 1) ? $urandom_range(field_step - 1, 0) : 0);
+      rs_read_model(DIGEST_BASE + 20'(GREG_FIELD) + 20'(DIGEST_FIELD_SPAN * t + 4 * i));
+    end
   end
   rs_read_model(DIGEST_BASE + 20'(GREG_RATE));
   rs_read_model(DIGEST_BASE + 20'(GREG_BURST));
@@ -677,10 +697,10 @@ task automatic rs_after_reset();
   rs_read_model(rs_global_addr(REG_CMD_ADDR));
   for (int i = 0; i < STAGING_WORDS; i++) rs_read_model(rs_global_addr(REG_STAGING) + 20'(4 * i));
 
-  // stages whose shadow banks are read in a short run
+  // the stage read in full in a short run
   if (rs_short_readback) begin
-    rs_middle_stage = $urandom_range(NUM_STAGES - 2, 1);
-    $display("test: shadow banks read in stages 0, %0d and %0d", rs_middle_stage, NUM_STAGES - 1);
+    rs_full_stage = $urandom_range(NUM_STAGES - 1, 0);
+    $display("test: shadow banks and tables read in full in stage %0d", rs_full_stage);
   end
 
   // ring registers, with table reads in the clocks that their slots spend in the pipeline; the
@@ -1135,10 +1155,13 @@ task automatic test_reset_traffic();
   int unsigned reads;
   longint      start_cycle;
   string       ops;
+  longint      watchdog;
   packets = 600;
   void'($value$plusargs("rp_packets=%d", packets));
   rs_short_readback = $test$plusargs("short_readback");
-  tb.max_cycles = 800000;
+  watchdog = 800000;
+  void'($value$plusargs("max_cycles=%d", watchdog));
+  tb.max_cycles = watchdog;
   start(256, 100, 16, 0, 100);
   rs_make_offsets();
   rp_now = {$urandom, 16'($urandom)};
