@@ -781,15 +781,23 @@ of ``make run-one``.
    * - ``top_reset_traffic`` (600 packets), ``top_reset_traffic_s2``
      - ``top_reset_traffic_ci`` (200 packets, fewer registers and rows read
        back)
-     - the same three resets, every global, parser, deparser and digest
-       register and the full table sweep. The banked stage registers are
-       read in both banks in stages 0 and 11 and in one stage drawn between
-       them, and the other stages give their status and dependency registers
-       only. The register check after reset took 85,105 clocks with all
-       twelve stages and takes 46,225 with three. After the last program one
-       touched row per stage and stateful table is read instead of every
-       one. The variant runs 147,853 clocks instead of 194,555. The two
-       program loads, about 76,000 clocks, are most of what is left.
+     - the same three resets and every kind of register and table read
+       back after them. One stage drawn at random is read in full: every
+       banked register in both banks and a row of each table. Every other
+       stage gives its status register in both banks, its dependency
+       register once, one banked register drawn at random in each bank and
+       a row of one table, chosen among those written before the reset
+       where there are any. The rows written during and right after
+       initialization are always read. Every global register and parser
+       staging word is read, with four of the program's parser entries and
+       four others, one emit entry in each group of eight and one field of
+       each digest type. The readback after the third reset, initialization
+       included, takes 18,364 clocks, against 85,540 in the full test and
+       46,336 when three stages were read in full with the whole table
+       sweep. After the last program one touched row per stage and stateful
+       table is read instead of every one. The variant runs 121,791 clocks
+       instead of 212,102 (149,763 before this cut). The two program loads,
+       77,669 clocks, are most of what is left.
    * - ``top_parser_rewrite`` (at least 1,125 commits and 375 emit
        writes), ``top_parser_rewrite_s2``
      - ``top_parser_rewrite_ci`` (at least 300 commits and 105 emit writes)
