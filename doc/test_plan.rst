@@ -756,19 +756,23 @@ of ``make run-one``.
      - ``top_deep_parse_ci`` (1,200 packets)
      - the same packet mix at 60 % of the traffic
    * - ``top_errors`` (with ``BAD_ACCESS`` saturation)
-     - ``top_errors_ci`` (no saturation, commands past the end in two stages)
+     - ``top_errors_ci`` (no saturation, the commands past the end of each
+       table in one stage)
      - 65,538 errors take about 131,000 clocks, and the ``csr`` bench keeps
-       saturation of every counter in CI. Commands past the end of every
-       table go to stages 0 and 11 instead of 0, 5 and 11, because a middle
-       stage repeats the checks of the other two. Each table gets a write, a
-       read and a read-and-clear at the first address past its end, and a
-       write and a read at one more address, which aliases a row of the
-       upper half in stage 0 and is ``0xFFFF`` in stage 11. The rows that
-       these addresses would reach if cut are written before and read back
-       after. The instruction table also gets chunks 14 and 15 of one unused
-       action per stage, where the full test takes two actions. The full
-       test takes all three addresses in every stage, with a read-and-clear
-       at the first two. The variant runs 66,039 clocks instead of 99,396.
+       saturation of every counter in CI. Commands past the end go to stage
+       0 for the even tables and to stage 11 for the odd ones, where the
+       full test sends those of every table to stages 0, 5 and 11. The range
+       check of a table is the same logic in every stage, and the stage
+       number only decides which stage takes the command. Each table gets a
+       write, a read and a read-and-clear at the first address past its
+       end, and a write and a read at an address that aliases a row of its
+       upper half and at ``0xFFFF``. The rows that these addresses would
+       reach if cut are written before and read back after. The instruction
+       table also gets chunks 14 and 15 of one unused action, where the full
+       test takes two actions. The full test takes a read-and-clear at the
+       first two addresses. The variant ran 66,239 clocks with every table
+       in both stages and runs 56,341, where the full test reaches its
+       saturation phase after 99,477.
    * - ``top_sat_refused``, ``top_sat_unclaimed``, ``top_sat_bad_cmd``,
        ``top_sat_ports``
      - ``csr``, ``top_errors_ci``, ``top_err_clear_race``

@@ -117,7 +117,7 @@ TEST.top_egress := $(EGRESS_FILES) tb 82 -initreg random:82 +TEST=egress +seed=8
 # twice the length
 TEST.top_l2l3_ci := $(TEST.top_l2l3) +packets=1500 +max_cycles=60000
 TEST.top_deep_parse_ci := $(TEST.top_deep_parse) +packets=1200 +max_cycles=60000
-TEST.top_errors_ci := $(TEST.top_errors) +no_saturation +short_unclaimed +max_cycles=130000
+TEST.top_errors_ci := $(TEST.top_errors) +no_saturation +short_unclaimed +max_cycles=110000
 TEST.top_random_program_ci := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s1)) +rp_packets=250 +max_cycles=200000
 TEST.top_random_program_ci_s3 := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s3)) +rp_packets=250 +max_cycles=200000
 TEST.top_reset_traffic_ci := $(TEST.top_reset_traffic) +rp_packets=200 +short_readback

@@ -212,19 +212,13 @@ function automatic bit eh_stash_free(int unsigned stage, int unsigned addr);
   return !entry.valid;
 endfunction
 
-// rows that a command past the end could reach if its address were cut, and the commands. A
-// short run takes the first address past the end in every stage, and the one aliasing a row in
-// the middle in its first stage but the last address in its second, each with its row.
+// rows that a command past the end could reach if its address were cut, and the commands
 function automatic void eh_plan(input int unsigned stage, input int unsigned id,
                                 input int unsigned pass, output int unsigned rows[$],
                                 output int unsigned past[$]);
   int unsigned size;
   int unsigned alias_row;
-  bit          middle;
-  bit          last;
   size = eh_table_size(id);
-  middle = !eh_short || pass == 0;
-  last = !eh_short || pass != 0;
   rows.delete();
   past.delete();
   if (id == 3) begin
@@ -238,32 +232,30 @@ function automatic void eh_plan(input int unsigned stage, input int unsigned id,
       past.push_back(action * 16 + 15);
     end
     past.push_back(size);
-    if (middle) past.push_back(size + 31 * 16);
-    if (last) past.push_back(16'hFFFF);
+    past.push_back(size + 31 * 16);
+    past.push_back(16'hFFFF);
     return;
   end
-  if (middle) begin
-    do begin
-      alias_row = $urandom_range(size - 2, size / 2);
-    end while ((id == 0 && !eh_exact_free(
-        stage, alias_row
-    )) || (id == 1 && !eh_stash_free(
-        stage, alias_row
-    )));
-    rows.push_back(alias_row);
-  end
-  if (last && (id != 0 || eh_exact_free(stage, size - 1)) &&
-      (id != 1 || eh_stash_free(stage, size - 1)))
+  do begin
+    alias_row = $urandom_range(size - 2, size / 2);
+  end while ((id == 0 && !eh_exact_free(
+      stage, alias_row
+  )) || (id == 1 && !eh_stash_free(
+      stage, alias_row
+  )));
+  rows.push_back(alias_row);
+  if ((id != 0 || eh_exact_free(stage, size - 1)) && (id != 1 || eh_stash_free(stage, size - 1)))
     rows.push_back(size - 1);
   // the first address past the end, which a cut address turns into row 0
   if ((id != 0 || eh_exact_free(stage, 0)) && (id != 1 || eh_stash_free(stage, 0)))
     rows.push_back(0);
   past.push_back(size);
-  if (middle) past.push_back(size + alias_row);
-  if (last) past.push_back(16'hFFFF);
+  past.push_back(size + alias_row);
+  past.push_back(16'hFFFF);
 endfunction
 
-// write, read and read-and-clear past the end of each table of one stage
+// write, read and read-and-clear past the end of each table of one stage. A short run gives
+// the even tables to its first stage and the odd ones to its second.
 task automatic eh_unclaimed_stage(input int unsigned stage, input int unsigned pass);
   /*verilator no_inline_task*/
   int unsigned rows[$];
@@ -274,6 +266,7 @@ task automatic eh_unclaimed_stage(input int unsigned stage, input int unsigned p
   int unsigned clears;
   clears = eh_short ? 1 : 2;
   for (int id = 0; id < EhTables; id++) begin
+    if (eh_short && id % 2 != pass) continue;
     eh_plan(stage, id, pass, rows, past);
     eh_rows_fill(stage, id, rows);
     foreach (past[i]) begin
