@@ -796,8 +796,16 @@ of ``make run-one``.
        program loads, about 76,000 clocks, are most of what is left.
    * - ``top_parser_rewrite`` (at least 1,125 commits and 375 emit
        writes), ``top_parser_rewrite_s2``
-     - ``top_parser_rewrite_ci`` (at least 300 commits and 105 emit writes)
-     - the same checks over fewer rewrites
+     - ``top_parser_rewrite_ci`` (at least 150 commits and 45 emit writes)
+     - the same checks over fewer rewrites. Each phase starts with a
+       rewrite of every kind (a staged one, one from a template and a valid
+       flip of either kind), and the first emit write of a phase is read
+       back, because a few dozen random picks can miss the staged rewrite.
+       A packet that meets a commit between two of its transitions is rare
+       (about seven in 100 commits in deep mode), and 60 commits a phase keep
+       a few of them in each deep phase, where 40 left none in the
+       simulator. The variant ran 39,869 clocks at 120 commits and 70 emit
+       writes a phase and runs 28,613 at 60 and 30.
    * - ``top_ternary_flip`` (48 flips, 300 packets in each last phase)
      - ``top_ternary_flip_ci`` (8 flips, 100 packets in each last phase)
      - every kind of check of the full test over a sixth of the flips. Each

@@ -121,7 +121,7 @@ TEST.top_errors_ci := $(TEST.top_errors) +no_saturation +short_unclaimed +max_cy
 TEST.top_random_program_ci := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s1)) +rp_packets=250 +max_cycles=200000
 TEST.top_random_program_ci_s3 := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s3)) +rp_packets=250 +max_cycles=200000
 TEST.top_reset_traffic_ci := $(TEST.top_reset_traffic) +rp_packets=200 +short_readback
-TEST.top_parser_rewrite_ci := $(TEST.top_parser_rewrite) +rw_commits=120 +rw_emit_writes=70 +max_cycles=150000
+TEST.top_parser_rewrite_ci := $(TEST.top_parser_rewrite) +rw_commits=60 +rw_emit_writes=30 +rw_each_kind +max_cycles=60000
 TEST.top_ternary_flip_ci := $(TEST.top_ternary_flip) +tf_flips=8 +tf_end_packets=100 +max_cycles=45000
 TEST.top_l2l3_ci_sva := $(TOP_SVA_FILES) $(wordlist 2,$(words $(TEST.top_l2l3_ci)),$(TEST.top_l2l3_ci))
 

@@ -87,6 +87,7 @@ bit rw_cur_valid[RwSlots];
 int unsigned rw_pool[$];
 bit [31:0] rw_emit[EMIT_ENTRIES];
 bit rw_deep = 1'b0;
+bit rw_each_kind = 1'b0;
 
 // writes in flight, and the last write every packet has seen
 rw_change_t rw_pq[$];
@@ -456,6 +457,14 @@ task automatic rw_rewrite(int unsigned slot);
   parser_entry_t e;
   index = rw_slot_index[slot];
   pick  = rw_rand(20);
+
+  // A short run starts each phase with a rewrite of every kind, because a few dozen random picks
+  // can miss the staged one (one pick in 20).
+  if (rw_each_kind && rw_commits < 4) begin
+    int unsigned kinds[4];
+    kinds = '{5, 6, 2, 0};
+    pick  = kinds[rw_commits];
+  end
   if (pick < 5) begin
     e = rw_version[slot][rw_cur_version[slot]];
     e.valid = !rw_cur_valid[slot];
@@ -526,7 +535,7 @@ task automatic rw_emit_writer(int unsigned writes);
     rw_eq[rw_eq.size()-1].answered = tb.cycle;
     rw_emit[index] = word;
     rw_emit_writes++;
-    if (rw_rand(10) == 0) begin
+    if (rw_rand(10) == 0 || (rw_each_kind && n == 0)) begin
       tb.u_drv.rd_expect(DEPARSER_BASE + 20'(DREG_EMIT) + 20'(4 * index), word & 32'h8000_FFFF);
       rw_readbacks++;
     end
@@ -1019,6 +1028,7 @@ task automatic test_parser_rewrite();
   /*verilator no_inline_task*/
   int unsigned commits = length_arg("rw_commits", RwCommits);
   int unsigned emit_writes = length_arg("rw_emit_writes", RwEmitWrites);
+  rw_each_kind = $test$plusargs("rw_each_kind");
   start(512, 100, 4, 0, 100);
   rw_make_graph();
   rw_make_emit();
