@@ -808,19 +808,23 @@ of ``make run-one``.
      - ``top_deep_parse_ci`` (1,200 packets)
      - the same packet mix at 60 % of the traffic
    * - ``top_errors`` (with ``BAD_ACCESS`` saturation)
-     - ``top_errors_ci`` (no saturation, commands past the end in two stages)
+     - ``top_errors_ci`` (no saturation, the commands past the end of each
+       table in one stage)
      - 65,538 errors take about 131,000 clocks, and the ``csr`` bench keeps
-       saturation of every counter in CI. Commands past the end of every
-       table go to stages 0 and 11 instead of 0, 5 and 11, because a middle
-       stage repeats the checks of the other two. Each table gets a write, a
-       read and a read-and-clear at the first address past its end, and a
-       write and a read at one more address, which aliases a row of the
-       upper half in stage 0 and is ``0xFFFF`` in stage 11. The rows that
-       these addresses would reach if cut are written before and read back
-       after. The instruction table also gets chunks 14 and 15 of one unused
-       action per stage, where the full test takes two actions. The full
-       test takes all three addresses in every stage, with a read-and-clear
-       at the first two. The variant runs 66,039 clocks instead of 99,396.
+       saturation of every counter in CI. Commands past the end go to stage
+       0 for the even tables and to stage 11 for the odd ones, where the
+       full test sends those of every table to stages 0, 5 and 11. The range
+       check of a table is the same logic in every stage, and the stage
+       number only decides which stage takes the command. Each table gets a
+       write, a read and a read-and-clear at the first address past its
+       end, and a write and a read at an address that aliases a row of its
+       upper half and at ``0xFFFF``. The rows that these addresses would
+       reach if cut are written before and read back after. The instruction
+       table also gets chunks 14 and 15 of one unused action, where the full
+       test takes two actions. The full test takes a read-and-clear at the
+       first two addresses. The variant ran 66,239 clocks with every table
+       in both stages and runs 56,341, where the full test reaches its
+       saturation phase after 99,477.
    * - ``top_sat_refused``, ``top_sat_unclaimed``, ``top_sat_bad_cmd``,
        ``top_sat_ports``
      - ``csr``, ``top_errors_ci``, ``top_err_clear_race``
@@ -852,8 +856,16 @@ of ``make run-one``.
        77,669 clocks, are most of what is left.
    * - ``top_parser_rewrite`` (at least 1,125 commits and 375 emit
        writes), ``top_parser_rewrite_s2``
-     - ``top_parser_rewrite_ci`` (at least 300 commits and 105 emit writes)
-     - the same checks over fewer rewrites
+     - ``top_parser_rewrite_ci`` (at least 150 commits and 45 emit writes)
+     - the same checks over fewer rewrites. Each phase starts with a
+       rewrite of every kind (a staged one, one from a template and a valid
+       flip of either kind), and the first emit write of a phase is read
+       back, because a few dozen random picks can miss the staged rewrite.
+       A packet that meets a commit between two of its transitions is rare
+       (about seven in 100 commits in deep mode), and 60 commits a phase keep
+       a few of them in each deep phase, where 40 left none in the
+       simulator. The variant ran 39,869 clocks at 120 commits and 70 emit
+       writes a phase and runs 28,613 at 60 and 30.
    * - ``top_ternary_flip`` (48 flips, 300 packets in each last phase)
      - ``top_ternary_flip_ci`` (8 flips, 100 packets in each last phase)
      - every kind of check of the full test over a sixth of the flips. Each
