@@ -118,8 +118,8 @@ TEST.top_egress := $(EGRESS_FILES) tb 82 -initreg random:82 +TEST=egress +seed=8
 TEST.top_l2l3_ci := $(TEST.top_l2l3) +packets=1500 +max_cycles=60000
 TEST.top_deep_parse_ci := $(TEST.top_deep_parse) +packets=1200 +max_cycles=60000
 TEST.top_errors_ci := $(TEST.top_errors) +no_saturation +short_unclaimed +max_cycles=130000
-TEST.top_random_program_ci := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s1)) +rp_packets=250 +max_cycles=200000
-TEST.top_random_program_ci_s3 := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s3)) +rp_packets=250 +max_cycles=200000
+TEST.top_random_program_ci := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s1)) +rp_packets=250 +rp_fill=25 +max_cycles=120000
+TEST.top_random_program_ci_s3 := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s3)) +rp_packets=250 +rp_fill=25 +max_cycles=120000
 TEST.top_reset_traffic_ci := $(TEST.top_reset_traffic) +rp_packets=200 +short_readback
 TEST.top_parser_rewrite_ci := $(TEST.top_parser_rewrite) +rw_commits=120 +rw_emit_writes=70 +max_cycles=150000
 TEST.top_ternary_flip_ci := $(TEST.top_ternary_flip) +tf_flips=8 +tf_end_packets=100 +max_cycles=45000

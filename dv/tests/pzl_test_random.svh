@@ -119,6 +119,10 @@ int unsigned           rp_meter_stage;
 int unsigned           rp_goal_flows   [   RpGoals] [       $];
 int unsigned           rp_draws;
 
+// share of the drawn ternary entries and action-data rows that is loaded, in percent
+int unsigned           rp_fill;
+bit                    rp_fill_seen    [string];
+
 // statistics
 longint                rp_ops          [string];
 longint                rp_vliw_ops     [        16];
@@ -600,6 +604,12 @@ function automatic void rp_make_stage(int unsigned k);
   rp_res[k].delete();
   for (int i = 0; i < RpAdRows; i++) rp_ad_rows[k].push_back($urandom_range(AD_ROWS - 1, 0));
   if (rp_chance(30)) rp_ad_rows[k][0] = AD_ROWS - 1;
+  if (rp_fill < 100) begin
+    int unsigned keep;
+    keep = (RpAdRows * rp_fill + 99) / 100;
+    if (keep < 2) keep = 2;
+    while (rp_ad_rows[k].size() > keep) void'(rp_ad_rows[k].pop_back());
+  end
   for (int i = 0; i < RpResPool; i++) begin
     int unsigned r;
     r = $urandom_range((1 << RES_IDX_W) - 1, 0);
@@ -1255,6 +1265,56 @@ function automatic pzl_programs_pkg::prog_item_t rp_tern_sure(
   end
 endfunction
 
+// A share of the draws is loaded, spread evenly, and also the first draw of each case
+// of shape, region side, action and mask, so that a partial fill keeps every case.
+function automatic bit rp_keep_draw(int unsigned n, rp_stage_t c, int unsigned index,
+                                    rp_prog_t drawn);
+  string       what;
+  bit          valid;
+  bit          next_en;
+  bit          zero_mask;
+  bit          inner;
+  int unsigned start;
+  int unsigned stop;
+  if (rp_fill >= 100) return 1'b1;
+  valid = 1'b1;
+  next_en = 1'b0;
+  zero_mask = 1'b0;
+  foreach (drawn[i]) begin
+    if (drawn[i].tbl == TBL_TCAM_PAIR) begin
+      tern_pair_t pair;
+      pair = drawn[i].cmd_data[$bits(tern_pair_t)-1:0];
+      valid &= pair.act.valid;
+      next_en |= pair.act.next_en;
+      zero_mask |= (pair.lo_mask == '0) || (pair.hi_mask == '0);
+    end else begin
+      tern_entry_t entry;
+      entry = drawn[i].cmd_data[$bits(tern_entry_t)-1:0];
+      valid &= entry.act.valid;
+      next_en |= entry.act.next_en;
+      zero_mask |= (entry.mask == '0);
+    end
+  end
+  rp_region_units(c, start, stop);
+  inner = (c.tern_count != 0) && (index >= start) && (index < stop);
+  what = $sformatf("%0d %0d %0d %0d %0d %0d", drawn.size(), drawn[0].tbl, inner, valid, next_en,
+                   zero_mask);
+  if (!rp_fill_seen.exists(what)) begin
+    rp_fill_seen[what] = 1'b1;
+    return 1'b1;
+  end
+  return (n * rp_fill) % 100 < rp_fill;
+endfunction
+
+// the entries in use of a stage, after draws were left out
+function automatic void rp_mark_used(int unsigned k, bit earlier[int], rp_prog_t items);
+  rp_tern_used[k] = earlier;
+  foreach (items[i]) begin
+    if (items[i].tbl == TBL_TCAM_PAIR) rp_tern_used[k][2*items[i].cmd_addr] = 1'b1;
+    else rp_tern_used[k][items[i].cmd_addr] = 1'b1;
+  end
+endfunction
+
 function automatic bit rp_chained(int unsigned k, int unsigned bank = 0);
   return rp_cfg[k][bank].tern_len > TERN_HALF_BYTES;
 endfunction
@@ -1286,6 +1346,7 @@ function automatic void rp_plan_stage(int unsigned k);
   bit seen[bit [EXACT_KEY_W-1:0]];
   bit tseen[bit [TERN_KEY_W-1:0]];
   bit [TERN_KEY_W-1:0] sure_keys[$];
+  bit earlier[int];
   bit bank;
   c = rp_cfg[k][0];
   bank = rp_plan.active_bank(k);
@@ -1344,22 +1405,26 @@ function automatic void rp_plan_stage(int unsigned k);
       if (c.kind == MATCH_TERNARY || !rp_exact_planned(k, rp_plan.exact_key(cfg, phvs[i])))
         sure_keys.push_back(key);
     end
-    count = $urandom_range(24, 6);
+    count   = $urandom_range(24, 6);
+    earlier = rp_tern_used[k];
     for (int n = 0; n < count; n++) begin
       int unsigned index;
+      rp_prog_t    drawn;
       index = rp_tern_index(k, c);
       if (rp_chained(k)) begin
         // a chained table written one half at a time, with other fields in the high half
         if (rp_chance(15)) begin
-          items.push_back(rp_tern_item(k, 1'b0, 2 * index, c.tern_len));
-          items.push_back(rp_tern_item(k, 1'b0, 2 * index + 1, c.tern_len));
+          drawn.push_back(rp_tern_item(k, 1'b0, 2 * index, c.tern_len));
+          drawn.push_back(rp_tern_item(k, 1'b0, 2 * index + 1, c.tern_len));
         end else begin
-          items.push_back(rp_tern_item(k, 1'b1, index, c.tern_len));
+          drawn.push_back(rp_tern_item(k, 1'b1, index, c.tern_len));
         end
       end else begin
-        items.push_back(rp_tern_item(k, 1'b0, index, c.tern_len));
+        drawn.push_back(rp_tern_item(k, 1'b0, index, c.tern_len));
       end
+      if (rp_keep_draw(n, c, index, drawn)) items = {items, drawn};
     end
+    if (rp_fill < 100) rp_mark_used(k, earlier, items);
 
     // a sure hit inside the region, and one outside it that the region hides
     if (rp_goal_stage[k] && sure_keys.size() != 0)
@@ -1397,6 +1462,8 @@ function automatic void rp_make_program();
   rp_main.delete();
   rp_var.delete();
   rp_tables.delete();
+  rp_fill_seen.delete();
+  if (!$value$plusargs("rp_fill=%d", rp_fill) || rp_fill > 100) rp_fill = 100;
   foreach (rp_vliw_ops[i]) rp_vliw_ops[i] = 0;
   foreach (rp_goal_stage[k]) rp_goal_stage[k] = 1'b0;
   all = '1;
@@ -1591,16 +1658,23 @@ endfunction
 // built for that length. The planning model gets them too, because both banks share the
 // entries.
 function automatic void rp_variant_entries(int unsigned k);
-  rp_stage_t c;
-  rp_prog_t  items;
+  rp_stage_t   c;
+  rp_prog_t    items;
+  int unsigned count;
+  bit          earlier[int];
   c = rp_cfg[k][1];
   if (c.tern_len == rp_cfg[k][0].tern_len) return;
   if (c.kind != MATCH_TERNARY && c.kind != MATCH_EXACT_TERNARY) return;
-  repeat ($urandom_range(
-      10, 4
-  )) begin
-    items.push_back(rp_tern_item(k, c.tern_len > TERN_HALF_BYTES, rp_tern_index(k, c), c.tern_len));
+  count   = $urandom_range(10, 4);
+  earlier = rp_tern_used[k];
+  for (int n = 0; n < count; n++) begin
+    int unsigned index;
+    rp_prog_t    drawn;
+    index = rp_tern_index(k, c);
+    drawn.push_back(rp_tern_item(k, c.tern_len > TERN_HALF_BYTES, index, c.tern_len));
+    if (rp_keep_draw(n, c, index, drawn)) items = {items, drawn};
   end
+  if (rp_fill < 100) rp_mark_used(k, earlier, items);
   foreach (items[i]) rp_tables.push_back(items[i]);
   rp_plan_items(items);
 endfunction
