@@ -774,10 +774,21 @@ of ``make run-one``.
      - ``csr``, ``top_errors_ci``, ``top_err_clear_race``
      - 131,000 to 197,000 clocks each
    * - ``top_random_program_s1`` to ``_s4`` (800 packets a phase)
-     - ``top_random_program_ci_s3`` (seed 13, 250 packets a phase)
-     - the same program and control operations over less traffic;
-       ``top_random_program_ci`` runs seed 11 at the same length in the full
-       list
+     - ``top_random_program_ci_s3`` (seed 13, 250 packets a phase, a quarter
+       of the ternary entries and action-data rows)
+     - the same main-bank stage configurations and kinds of control operations
+       over less traffic and a smaller fill. With ``+rp_fill=25``, every
+       fourth ternary entry drawn and two of the eight action-data rows of
+       each stage are loaded. The first entry drawn in the program of each
+       case is loaded too (a single entry, a chained pair or a pair written by
+       halves, inside or outside the region, valid or not, with or without a
+       next table, with or without a zero mask). The sure entries of the
+       planner are always kept, so the goals are planned on the program as
+       loaded. The variant banks are drawn after planning, so they differ from
+       those of the full test at the same seed. The load takes 39,207 clocks
+       instead of 44,090, and the variant runs 59,675 clocks instead of
+       67,406. ``top_random_program_ci`` runs seed 11 at the same length in
+       the full list, in 61,156 clocks instead of 67,171.
    * - ``top_reset_traffic`` (600 packets), ``top_reset_traffic_s2``
      - ``top_reset_traffic_ci`` (200 packets, fewer registers and rows read
        back)
