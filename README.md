@@ -361,10 +361,12 @@ Checks that are partial:
   handling and the metadata fields). Its targets are measured in deep mode,
   so the egress latency in shallow mode (136) is not measured, and in its
   mixed phase the transmit side never runs out of credits.
-- `top_system` runs one table in stage 0 of each block, with no table
-  writes under traffic, bad headers, resets or digests, and its egress
-  program writes the kind of copy into the header without treating mirror
-  copies apart (`top_egress` does).
+- `top_system` loads a ternary and an exact table in each block and changes
+  table entries under traffic, about one change in 15 packets, six or seven
+  in its CI run; that each kind of change happens at least once rests on its
+  fixed seed. It writes no ternary entry under traffic, drops no digest
+  record, applies no reset, and checks the egress copies of bad headers by
+  their metadata and user words only.
 - No mutant row lies on a line that only an egress top-level test reaches:
   the egress top and the control unit's `ID` parameter hold no line that the
   draw script's operators change. M109 (the ingress top's tie-off of the
@@ -443,10 +445,13 @@ Weaknesses and limits:
   takes effect.
 - `top_reset_traffic` resets once in mid-traffic per seed, then during and
   just after initialization; the full register and table check runs after
-  the last of the three. Its CI variant reads the banked registers of
-  stages 0, 11 and one drawn between them, and one touched stateful row per
-  stage and table, and `top_errors_ci` sends unclaimed commands to stages 0
-  and 11 only; the full tests in `make regress` do the whole of both.
+  the last of the three. Its CI variant reads one stage drawn at random in
+  full and samples the others (the test plan gives the rules), and
+  `top_errors_ci` sends the unclaimed commands of the even tables to stage 0
+  and of the odd ones to stage 11; the CI variants of the random program
+  load a quarter of the ternary entries and action-data rows drawn, with the
+  first of each kind of entry; the full tests in `make regress` do the whole
+  of each.
 - In a netlist started from unknown values, the SALU's `o_pred` can be
   unknown before the first reset.
 - After an interrupted top-level Verilator build its folder must be removed,
@@ -461,6 +466,12 @@ Weaknesses and limits:
   records as an in-order subsequence, one wrong record makes every later
   record report as a mismatch. Only `top_digest_head` checks that the bytes
   above `tkeep` on a record's last beat are zero.
+- The pipeline core takes the direction and the control unit's `ID` as two
+  parameters that the two tops set in agreement; nothing checks that they
+  agree. The TM's kind of copy travels as a bare two-bit field in
+  `tm_deq_t` and at the egress header port rather than as the package's
+  enumeration, and in the admission unit a few `_W` names (`TS_LO_W` and
+  others) give a container's index among the 32-bit containers, not a width.
 
 Behaviour that the specification states and a user may not expect:
 - A stage disabled in a packet's bank does not evaluate its gateway, so a
