@@ -514,6 +514,16 @@ to ``make regress``, and the last 40 ingress tests and checker-bound copies in
 one more list (4,740 s of processor time, the longest ``top_sat_ports`` at
 211 s, the largest ``top_random_program_ci`` at 2.96 GB).
 
+The CI variants of the reset-traffic, error, parser-rewrite and random-program
+tests were then shortened. The five variants pass in the simulator and in
+Verilator. The full tests whose sequences they share
+(``top_reset_traffic``, ``_s2``, ``top_errors``, ``top_parser_rewrite``,
+``_s2`` and ``top_random_program_s1`` to ``_s4``) passed after the change with
+``make regress`` given that list, and ``top_random_program_s1``,
+``top_errors`` and ``top_reset_traffic_s2`` ran the same number of clocks
+before and after it (83,986, 165,152 and 223,934), so the full sequences
+are unchanged. Their checker-bound copies were not run again.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
