@@ -954,6 +954,14 @@ coverage run and 5,470 s (91 minutes) for the whole run, with ``make test``,
 the system test add two top-level builds, which the same settings make about
 a third cheaper.
 
+With the egress, a run beside other work took 7,848 s. With the CI variants
+of ``top_reset_traffic``, ``top_errors``, ``top_parser_rewrite`` and
+``top_random_program`` shortened and Verilator's lint run without its
+data-flow optimization, a clean clone under ``taskset -c 0,1`` with nothing
+else on the machine took 6,095 s: lint 206 s, elab 7 s, test 1,404 s,
+coverage 2,715 s, formal 240 s and mutants 1,523 s. The two runs are not
+compared target by target, because the first shared the machine.
+
 Cost of a top-level test
 ========================
 

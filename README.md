@@ -133,10 +133,10 @@ load and the time of each target. The tools it calls are described in
 | Layout of every unit, both corners, routed netlist proved equal | every unit | 14 of 14 units meet every figure, from one clean-clone run (see Layout) | `make pnr` |
 | Gate level | every routed unit passes its bench; one top-level test with a netlist, every control output known after reset | 13 routed units pass their benches and the control unit's reset bench; `top_l2l3` with the netlist of stages 1 to 11 in stage 2 passes with every control output known (see Layout) | `make gate`, `make gate-top` |
 | Formal proofs | every property proved, bounded depth stated | 12 jobs: the AXI4-Lite slave, digest FIFO, digest stream, the admission in its ingress build and, with the egress record, in its egress build (depth 6), ternary encoder, ternary block (4 entries and a free region per bank, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
-| Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,308 of 2,323 lines (99.4 %) and 598 of 605 branches (98.8 %) over the 71 runs of the CI list in Verilator (all but its checker-bound copy), the egress tests among them, all passing, and 29 of 29 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). From the clean-clone CI run of commit 23037e6 on six cores | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most 2 waived | 102 rows: 94 killed, 7 proved equivalent by eqy (M11, M46, M52, M54, M70, M92, M102), 1 waived (M97, see Known issues) | `make mutants` (in `.ci/run`) |
-| Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | not measured on eight cores with the egress. On six cores (`taskset -c 2-7`), from a clean clone of commit 23037e6 with an empty `HOME`, while the two-core run below held the other two cores and two layout runs and a mutant row ran beside it: 48 minutes (2,863 s), lint 152 s, elab 8 s, test 852 s (72 passed), coverage 1,092 s (71 passed, the figures of the coverage row), formal 97 s (12 of 12 proved), mutants 662 s (98 killed, 8 proved, 1 waived, and M103 failed as "line gone", because formatting had joined its line; with the row following its line it is killed by `top_ternary_flip` in 44 s). Release 1.0 took 35 minutes (2,084 s) on eight cores | `.ci/run` under `taskset -c 2-7` |
-| Whole CI run limited to 2 cores | 105 minutes | not met: 131 minutes (7,848 s) from a clean clone of commit 23037e6 under `taskset -c 0,1` with an empty `HOME`: lint 311 s, elab 8 s, test 2,073 s (72 passed), coverage 3,034 s (71 passed), formal 264 s (12 of 12 proved), mutants 2,158 s (98 killed, 8 proved, 1 waived, M103 failed as "line gone" as in the six-core run). The six-core run, two layout runs and parts of `make regress` ran on the other cores for most of its length, and its test stage took 2,073 s where release 1.0 took 1,286 s. Release 1.0 took 96 minutes (5,771 s) | `.ci/run` under `taskset -c 0,1` |
+| Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,308 of 2,323 lines (99.4 %) and 598 of 605 branches (98.8 %) over the 71 runs of the CI list in Verilator (all but its checker-bound copy), the egress tests among them, all passing, and 29 of 29 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). From the clean-clone two-core CI run of commit 11e1058 | `make coverage` |
+| Mutants | every row killed or proved equivalent, at most 2 waived | 108 rows: 99 killed, 8 proved equivalent by eqy (M11, M46, M52, M54, M70, M92, M102, M109), 1 waived (M97, see Known issues), 0 failed, from the two-core CI run of commit 11e1058 | `make mutants` (in `.ci/run`) |
+| Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | met: the CI run on eight cores at the landing of commit d8af527 passed in 32 minutes (1,896 s); its split by target is not on record. The CI variants have been shortened since (see the two-core row). Release 1.0 took 35 minutes (2,084 s) on eight cores | `.ci/run` |
+| Whole CI run limited to 2 cores | 105 minutes | met: 102 minutes (6,095 s) from a clean clone of commit 11e1058 under `taskset -c 0,1` with an empty `HOME`, with nothing else running: lint 206 s, elab 7 s, test 1,404 s (72 passed), coverage 2,715 s (71 passed, the figures of the coverage row), formal 240 s (12 of 12 proved), mutants 1,523 s (the figures of the mutants row). An earlier run of commit 23037e6, beside other work and with longer CI variants, took 131 minutes. Release 1.0 took 96 minutes (5,771 s) | `.ci/run` under `taskset -c 0,1` |
 
 The stage, parser engine and parse entry store rows come from one
 `make synth` in a clean clone of commit 3481f4b (exit status 0, 3,470 s,
@@ -281,33 +281,22 @@ control output of the egress top known in all 37,958 clocks after reset
 
 ## Known issues
 
-This is release 1.0 of the ingress block. Every feature of the requirements'
-first release is in the RTL, and every target has run on the RTL of release
-1.0: the full `make regress` (152 of 152 passed, in parts), `make lint elab
-test coverage formal mutants` from a clean clone on eight and on two cores,
-and `make synth`, `make pnr` and `make gate` from another (see Measured
-results). No known data corruption or hang remains open, and no test is
-listed as failing.
+This is release 1.1: the ingress block of release 1.0 and the egress block
+built from the same units. Every feature of the requirements' first release
+and the egress pipeline are in the RTL. On the current RTL every test of the
+full `make regress` list has passed (162 of 162, in parts), `make lint elab
+test coverage formal mutants` has passed from a clean clone on two cores
+within its budget and on eight cores at the previous landing, and
+`make synth`, `make pnr` and `make gate` have run on RTL that differs from
+the current only where Measured results and Layout say; the stage netlist
+in a top-level test ran on release 1.0 and not again.
+No known data corruption or hang remains open, and no test is listed as
+failing.
 
-The egress block is in the RTL with its tests, and every test of the CI list
-passes on the current RTL, but it is not yet marked as a release, because
-the full `make regress` has not run on the current RTL and the CI run does
-not yet meet its budgets (below). Of the full list, 122 of 162 tests passed on
-the current RTL and 40 were not run (see Measured results).
-
-Targets not met:
-- The CI budgets. With the egress, `.ci/run` took 131 minutes (7,848 s) on
-  two cores against 105, and 48 minutes on six cores against the 45 minutes
-  set for eight; both ran at once beside other work (see Measured
-  results), and neither has been measured alone. What the egress adds, in
-  processor time: lint two Verilator builds (lint took 311 s on two cores
-  against 118 s), elab 5 s, test 590 s (`top_system` 248 s,
-  `top_egress_reset` 191 s, `top_egress` 149 s, `ingress_egress` 2 s) less
-  158 s for the CI length of `top_ternary_flip`, coverage about 700 s (the
-  egress and system bench builds 285 s with the shared blocks taken from the
-  compiler cache, their runs 415 s) less about 600 s saved by the Verilator
-  build settings, formal 26 s, and mutants about 245 s, nearly all of it
-  M109's proof. The requirements aim the run at half an hour.
+Targets not met: none of the figures in Measured results. The two-core CI
+run meets 105 minutes with three minutes to spare, and the eight-core figure
+was measured before the CI variants were shortened; the requirements aim the
+run at half an hour, which the eight-core run of 32 minutes does not reach.
 
 Checks that are partial:
 - The ternary block is proved at 4 entries and the parser at 2 engines and
