@@ -494,7 +494,8 @@ Match kinds
 -----------
 
 ``TABLE_CTRL.kind`` selects exact (0), ternary (1), exact with ternary on miss
-(2) or keyless (3). A keyless table always takes the miss result.
+(2), keyless (3) or selector (4). A keyless table always takes the miss
+result. Kinds 5 to 7 read back as written and act as keyless.
 
 Exact match
 -----------
@@ -568,11 +569,147 @@ stage (see `Ring timing`_). A ``TERN_KEY`` write that changes whether the
 shadow bank is chained therefore changes ``clipped`` without any write to
 ``TERN_RANGE``. Bit 16 of a write is ignored.
 
+Selector match
+--------------
+
+A selector table spreads the flows of a group over the group's members. It is
+used for ECMP and LAG: a route table in an earlier, match-dependent stage
+writes a group descriptor into a container with its action, and the selector
+table hashes the packet's flow fields into one of the group's buckets and runs
+the action of the member that the bucket names. A group has many more buckets
+than members, so software changes its membership by rewriting only the
+buckets that must move, and flows on every other bucket keep their member.
+
+Buckets are stored in the exact ways, which a stage whose active bank holds a
+selector table does not otherwise use. A way row holds eight buckets of 40
+bits (``sel_bucket_t``), bucket *b* of a row in row bits ``40b+39:40b``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 39
+     - ``valid``
+     - the bucket holds a member
+   * - 38:34
+     - ``action``
+     - action id run for the member
+   * - 33:22
+     - ``ad_addr``
+     - action-data address
+   * - 21:13
+     - ``live_idx``
+     - liveness bit of the member, 0 to 511
+   * - 12:0
+     - ``reserved``
+     - stored and read back, not used
+
+Each way holds 16,384 buckets. Bucket index *i* (14 bits) is slot ``i[2:0]``
+of row ``i[13:3]``. Way 0 holds the *primary* bucket and way 1 the *backup*
+bucket of each index. Bucket rows are read and written as table 0 (exact
+ways), one whole row of eight buckets at a time, and a row write takes effect
+at its place in the packet stream like an exact entry write. The stash is not
+used.
+
+The group descriptor is the value of container ``SELECT.desc`` of the match
+PHV, zero-extended to 32 bits (a 32-bit container holds all of it). Bits 13:0
+are the group's ``base`` and bits 19:16 its ``size``. The group has
+2\ :sup:`size` buckets, and a size above 14 counts as 14. Other bits are
+ignored. With *m* = 2\ :sup:`size` - 1, the packet's bucket index is::
+
+    h     = crc_w(key ^ {4{seed_w}})[window+13 : window]
+    index = (base & ~m) | (h & m)
+
+where ``crc_w`` and ``seed_w`` are the CRC and the seed of way ``SELECT.crc``
+(see `Exact match`_), the key is the exact key of the packet, and ``window``
+is ``SELECT.window`` (a value above 18 counts as 18). The index is formed
+with masks, so a group is aligned on a multiple of its size, and bits of
+``base`` under the mask are ignored.
+
+The seeds do not decorrelate two selector tables: the CRC is linear, so a
+seed only XORs a constant into the hash. Two selector tables in series that
+hash the same flow fields (an ECMP table followed by a LAG table) must use
+different polynomials (``SELECT.crc``) or windows that share no bit.
+Otherwise every flow of one ECMP member leaves on the same LAG member.
+
+Each stage holds a 512-bit liveness vector in ``LIVE[0..15]``, bit *j* of
+``LIVE[n]`` for ``live_idx`` 32\ *n* + *j*. A bucket is *usable* when it is
+valid and its liveness bit is 1. A lookup reads the primary *P* and the
+backup *B* of the packet's index and every primary of the same way-0 row, and
+takes the first of:
+
+#. *P*, when it is usable;
+#. *B*, when it is usable;
+#. the usable primary of the lowest slot of the row among the group's own
+   slots (every slot when the size is 3 or more, and otherwise the slots *t*
+   with ``t & ~m`` equal to ``index[2:0] & ~m``);
+#. a miss.
+
+A packet whose descriptor container is not valid misses without a bucket.
+On a hit the action id and action-data address come from the chosen bucket,
+the resource index is the packet's bucket index (the same for the three
+choices), predicate bit ``hit`` is 1, and the next-table value becomes
+``NEXT_TABLE.hit``. A miss takes the miss result (see `Result`_), so a group
+whose members are all down can drop or punt through the miss action. A backup
+with an action id of its own lets a program count or mark failed-over
+packets.
+
+Direct counters, meters and register cells are addressed by the bucket
+index, so the load of each bucket can be counted, within the counter array's
+8,192 pairs and the meters' 1,024 rows. In a group of more than 8,192 buckets,
+buckets *i* and *i* + 8,192 share a counter pair, as every resource index
+above the array does.
+
+Liveness registers are not banked, so a change needs no flip. The packet
+reads the vector in the clock given in `Ring timing`_, and every bit is 0
+after reset, so software sets the bits of live members before a selector
+table is enabled.
+
+Selector procedures
+-------------------
+
+Software keeps each flow on one member except where membership changes, and
+moves each flow at most once a step. Liveness travels on the ring, which is
+faster than control slots, and bucket rows travel as posted control slots, so
+two ordering rules hold:
+
+* When a bucket's primary changes, its way-0 row is written before its way-1
+  row. Otherwise packets between the two slots see the old dead primary and
+  the new backup, and the flow moves twice.
+* Before a liveness bit is set (a member returns or its index is reused),
+  the row writes ahead of it are fenced: software issues a read command and
+  waits until ``CMD_STATUS.busy`` reads 0, because the read returns behind
+  every earlier slot. Otherwise the ring write can land up to about 50 clocks
+  ahead of the last row write, and packets on that row reach the new member
+  of the old index.
+
+Member failure:
+
+#. Clear the member's liveness bit. Its flows go to their backups at once,
+   and other flows keep their member.
+#. Rewrite each row that holds the member as a primary or a backup: each
+   bucket whose primary failed takes its backup as the new primary, and each
+   bucket whose primary or backup is the failed member gets a new backup
+   among the live members. Way-0 rows go before way-1 rows.
+#. Leave the bit clear until the member returns or its index is reused.
+
+Double failure: when both the primary and the backup of a bucket are down
+(two members on one line card), the bucket takes the lowest usable primary of
+its row in its group, so a group with live members drops nothing while
+software rewrites. Software then rewrites the rows as for a single failure.
+
+Member addition: assign the new member its liveness index, fence, set the
+bit, and move a fair share of buckets from each member to the new one by
+row writes. A moved bucket's flows change member once.
+
 Result
 ------
 
-An exact table hits on an exact hit, a ternary table on a ternary hit, and an
-exact-with-ternary table on an exact hit, or else on a ternary hit. On a hit
+An exact table hits on an exact hit, a ternary table on a ternary hit, an
+exact-with-ternary table on an exact hit, or else on a ternary hit, and a
+selector table on a chosen bucket (see `Selector match`_). On a hit
 the action id, action-data address and resource index come from the winning
 entry, predicate bit ``hit`` is 1, and the next-table value becomes
 ``NEXT_TABLE.hit``, except that a ternary hit whose entry has ``next_en`` set
@@ -1361,7 +1498,9 @@ Tables and their staging layout (table id in ``CMD[7:4]``):
    * - 0
      - exact ways
      - ``{way, row[10:0]}``
-     - 0 to 4 entry 0, 5 to 9 entry 1 (a whole row is written)
+     - 0 to 4 entry 0, 5 to 9 entry 1 (a whole row is written); as selector
+       buckets, row bits ``32w+31:32w`` in word *w*, bucket *b* in row bits
+       ``40b+39:40b``
    * - 1
      - stash
      - ``bank * 4 + entry``
@@ -1506,7 +1645,7 @@ the flip, and a write to the active bank's stash takes effect in stream order
 like any other table write.
 
 A flip swaps the banked registers of each stage in its mask: ``TABLE_CTRL``,
-the key and hash settings, the ternary region, ``NEXT_TABLE``, ``MISS_ACTION``,
+the key and hash settings, ``SELECT``, the ternary region, ``NEXT_TABLE``, ``MISS_ACTION``,
 ``MISS_RESOURCE``, the gateway, the action map and the SALU instructions.
 Lookups also read the stash of the packet's bank. The way rows, action data,
 instructions, ternary entries, register arrays, counters and meters have one
@@ -1521,6 +1660,11 @@ shadow region with entry writes under traffic and then flips. Each packet
 uses the region, key length and chaining of one bank, and a chained table
 compares halves only as pairs inside that region. Every packet therefore sees
 the whole old or the whole new table.
+
+A flip between an exact bank and a selector bank of one stage works the same
+way when the exact table's rows and the selector's groups lie in disjoint
+rows of the ways. ``LIVE`` is not banked, and both banks' selector tables use
+the one vector.
 
 A ring read of a banked register or of ``STAGE_STATUS`` of a stage in the mask
 returns the old shadow bank and active bank when its AR handshake comes before
@@ -1629,7 +1773,7 @@ Stage registers (offsets below ``0x800`` are banked):
    * - 0x000
      - ``TABLE_CTRL``
      - RW
-     - [0] enable, [2:1] match kind
+     - [0] enable, [3:1] match kind
    * - 0x004
      - ``EXACT_KEY``
      - RW
@@ -1663,6 +1807,12 @@ Stage registers (offsets below ``0x800`` are banked):
      - RW
      - [7:0] ``first`` entry or pair, [15:8] ``count`` (0 for the whole
        table), [16] ``clipped`` (read only)
+   * - 0x02C
+     - ``SELECT``
+     - RW
+     - [7:0] ``desc``, descriptor container; [8] ``crc``, CRC of way 0 or
+       way 1; [20:16] ``window``, low bit of the 14-bit hash window (above
+       18 counts as 18)
    * - 0x040 to 0x07C
      - ``EXACT_KEY_SEL[0..15]``
      - RW
@@ -1724,6 +1874,11 @@ Stage registers (offsets below ``0x800`` are banked):
      - ``STAGE_STATUS``
      - RO
      - [0] active bank
+   * - 0x840 + 4 * *n*
+     - ``LIVE[n]``
+     - RW
+     - [31:0] liveness bits 32\ *n* + 31 to 32\ *n*; *n* 0 to 15; not
+       banked
 
 Reads of banked registers return the shadow bank. Register fields not listed
 read as zero.
@@ -1835,6 +1990,12 @@ packet's ``o_tm_valid``:
      - as the header is accepted, in clock *a*
      - *a* >= *r*
 
+A packet reads ``LIVE`` of stage *k* in one clock, *a* + *P* + 6 + *D*\ :sub:`k`,
+where *P* is the parser's latency (18 or 38) and *D*\ :sub:`k` the sum of the
+clocks of stages 1 to *k* (9, 3 or 1 each, see `Latency`_; *D*\ :sub:`0` is 0).
+It sees the new value of a ``LIVE`` write when *a* + *P* + 6 + *D*\ :sub:`k` >=
+*r* - 14 + *k*, and the whole old or the whole new word otherwise.
+
 ``CTRL`` is a global register, and its write response comes in the clock after
 its check clock, so a header accepted in the check clock still starts at the
 old first table. Because *L* is at least 48, every header accepted in or after
@@ -1857,7 +2018,7 @@ entries, stash entries and deparser entries invalid, credits zero. Every
 register but ``ID``, ``RATE`` (65,536) and ``BURST`` (16) resets to zero. This
 includes ``CTRL``, ``IRQ_EN``, ``CMD``, ``CMD_ADDR``, the staging registers,
 ``PARSER_CFG``, the parser staging, both banks of every banked stage
-register, ``DEPENDENCY`` (match), ``EMIT`` and the digest ``FIELD``
+register, ``DEPENDENCY`` (match), ``LIVE``, ``EMIT`` and the digest ``FIELD``
 registers. While
 ``i_rst_n`` is low, ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``,
 ``o_axil_bvalid``, ``o_axil_rvalid``, ``o_hdr_ready``, ``o_tm_valid``,
@@ -1952,6 +2113,16 @@ Requests that meet
        both.
    * - A table write and packets on the same entry
      - Stream order: packets ahead see the old entry, packets behind the new.
+   * - A bucket row write and packets hitting that row, at any distance
+     - Stream order, the whole row: packets ahead see all eight old primaries
+       or backups, packets behind all eight new ones. A packet reads its
+       way-0 and way-1 rows in one clock, so it can see a new way-0 row with
+       an old way-1 row only between two row writes.
+   * - A ``LIVE`` write under traffic
+     - Each packet sees the whole old or the whole new word, decided by the
+       clock in which it reads ``LIVE`` (see `Ring timing`_). Row writes
+       posted before the ``LIVE`` write can land after it; software fences
+       them (see `Selector procedures`_).
    * - A read and a write to the same entry
      - Stream order of their slots.
    * - Two lookups and a cuckoo move

@@ -105,6 +105,7 @@ package pzl_cfg_pkg;
   localparam logic [11:0] SREG_WAY1_ROWS = 12'h020;
   localparam logic [11:0] SREG_TERN_KEY = 12'h024;
   localparam logic [11:0] SREG_TERN_RANGE = 12'h028;
+  localparam logic [11:0] SREG_SELECT = 12'h02C;
   localparam logic [11:0] SREG_EXACT_KEY_SEL = 12'h040;
   localparam logic [11:0] SREG_TERN_KEY_SEL = 12'h080;
   localparam logic [11:0] SREG_GW_CTRL = 12'h140;
@@ -115,12 +116,17 @@ package pzl_cfg_pkg;
   localparam logic [11:0] SREG_BANKED_END = 12'h800;
   localparam logic [11:0] SREG_DEPENDENCY = 12'h800;
   localparam logic [11:0] SREG_STATUS = 12'h804;
+  localparam logic [11:0] SREG_LIVE = 12'h840;
 
-  typedef enum logic [1:0] {
-    MATCH_EXACT         = 2'd0,
-    MATCH_TERNARY       = 2'd1,
-    MATCH_EXACT_TERNARY = 2'd2,
-    MATCH_KEYLESS       = 2'd3
+  // kinds 5 to 7 read back as written and act as keyless
+  localparam int unsigned MATCH_KIND_W = 3;
+
+  typedef enum logic [MATCH_KIND_W-1:0] {
+    MATCH_EXACT         = 3'd0,
+    MATCH_TERNARY       = 3'd1,
+    MATCH_EXACT_TERNARY = 3'd2,
+    MATCH_KEYLESS       = 3'd3,
+    MATCH_SELECT        = 3'd4
   } match_kind_e;
 
   typedef enum logic [1:0] {
@@ -155,6 +161,37 @@ package pzl_cfg_pkg;
 
   localparam int unsigned EXACT_ENTRY_W = $bits(exact_entry_t);
   localparam int unsigned EXACT_RAM_W = EXACT_ENTRY_W * EXACT_ENTRIES_PER_ROW;
+
+  // selector buckets in the exact ways, eight to a way row
+  localparam int unsigned SEL_BUCKETS_PER_ROW = 8;
+  localparam int unsigned SEL_SLOT_W = $clog2(SEL_BUCKETS_PER_ROW);
+  localparam int unsigned SEL_IDX_W = EXACT_ROW_W + SEL_SLOT_W;
+  localparam int unsigned SEL_WINDOW_W = 5;
+  localparam int unsigned SEL_WINDOW_MAX = 32 - SEL_IDX_W;
+  localparam int unsigned SEL_SIZE_W = 4;
+  localparam int unsigned SEL_SIZE_MAX = SEL_IDX_W;
+  localparam int unsigned SEL_DESC_SIZE_LSB = 16;
+  localparam int unsigned LIVE_BITS = 512;
+  localparam int unsigned LIVE_IDX_W = $clog2(LIVE_BITS);
+  localparam int unsigned LIVE_WORDS = LIVE_BITS / 32;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [ACTION_ID_W-1:0] action;
+    logic [AD_ADDR_W-1:0]   ad_addr;
+    logic [LIVE_IDX_W-1:0]  live_idx;
+    logic [12:0]            reserved;
+  } sel_bucket_t;
+
+  localparam int unsigned SEL_BUCKET_W = $bits(sel_bucket_t);
+
+  // which candidate a selector lookup took
+  typedef enum logic [1:0] {
+    SEL_MISS     = 2'd0,
+    SEL_PRIMARY  = 2'd1,
+    SEL_BACKUP   = 2'd2,
+    SEL_FALLBACK = 2'd3
+  } sel_choice_e;
 
   // ternary match
   localparam int unsigned TERN_ENTRIES = 256;
@@ -370,6 +407,9 @@ package pzl_cfg_pkg;
     logic [EXACT_ROW_W-1:0]                         row_base0;
     logic [EXACT_ROW_W-1:0]                         row_mask1;
     logic [EXACT_ROW_W-1:0]                         row_base1;
+    cont_idx_t                                      sel_desc;
+    logic                                           sel_crc;
+    logic [SEL_WINDOW_W-1:0]                        sel_window;
     logic [EXACT_KEY_BYTES-1:0][PHV_BYTE_IDX_W-1:0] key_sel;
     logic [TERN_KEY_LEN_W-1:0]                      tern_len;
     logic [TERN_RANGE_W-1:0]                        tern_first;
