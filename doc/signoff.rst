@@ -1,0 +1,1130 @@
+========
+Sign-off
+========
+
+Release 1.1 contains the ingress block of release 1.0 and the egress block
+built from the same units. Every feature of the first release in the
+requirements and the egress pipeline are in the RTL. No known data corruption
+or hang remains open, and no test is listed as failing in
+``dv/known_failing.txt`` or ``dv/vl_known_failing.txt``. This document gives
+the figures that each sign-off step measured, the RTL that it ran on and what
+was not run. The README gives the targets of the requirements with their
+measured values.
+
+Runs on the current RTL
+=======================
+
+Synthesis, layout and gate level ran on RTL that differs from the current RTL
+only where the sections below say.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 30 22
+
+   * - Step
+     - Make target
+     - Run
+     - Result
+   * - CI
+     - ``make lint elab test coverage formal mutants`` (``.ci/run``)
+     - a clean clone of commit 11e1058 on two cores, and eight cores at the
+       landing of commit d8af527, the previous landing
+     - passed on both, within the two-core budget
+   * - Full test list
+     - ``make regress``
+     - in parts on the current RTL (see `Full test list`_)
+     - 162 of 162 passed
+   * - Synthesis
+     - ``make synth``, ``make synth-unit``
+     - see `Synthesis`_
+     - every netlist proved equal
+   * - Layout
+     - ``make pnr``
+     - see `Layout`_
+     - 14 of 14 units meet every figure
+   * - Gate level, units
+     - ``make gate``
+     - the routed netlists of ``make pnr`` with the current benches
+     - every run passes
+   * - Gate level, one netlist in a top-level test
+     - ``make gate-top``
+     - the stage netlist on release 1.0 and the two admission netlists (see
+       `Gate level`_)
+     - every run passes
+
+Two gate-level runs are missing. The stage netlist has not run in a top-level
+test of release 1.1, because the stage step of ``make synth`` was not run
+again (the stage RTL is unchanged). The whole block at gate level, about 18
+million cells, has not been simulated.
+
+Make targets
+============
+
+The test command is ``make lint elab test coverage formal mutants``, and
+``.ci/run`` runs its targets one after another. The other targets run outside
+CI. The tools behind each target are named in ``tools/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - What it checks
+   * - ``make lint``
+     - Verilator (``-Wall``) and slang on the simulation build and on the
+       synthesis build of each top. In the synthesis build the RAM wrappers
+       use the ASAP7 macros. The waivers and their reasons are in
+       ``rtl/lint_waivers.vlt``.
+   * - ``make elab``
+     - Elaboration of the synthesis build of each top. It refuses latches,
+       combinational loops, and undriven or multiply driven nets.
+   * - ``make test``
+     - The tests of ``CI_TESTS`` in ``dv/tests.mk`` in the simulator. These
+       are every unit bench, the top-level tests of the CI list at one seed
+       and a CI length, the target tests at their full figures, and one
+       top-level test with the formal checkers bound. The test plan names the
+       top-level tests kept to the full list and gives the reason. The tests
+       share one pool of one-thread runs, the longest first, with as many
+       jobs as the cores that the process may use. Fewer jobs run where the
+       free memory cannot hold the largest runs side by side. Each result
+       line gives the wall time, processor time, peak memory and clocks of
+       the test, and the target ends with a line ``N passed, M failed``. A
+       test listed in ``dv/known_failing.txt`` runs and is reported but does
+       not fail the target. Every test stops on its own cycle watchdog, and a
+       wall-clock limit of 1,800 s is a backstop that fails the test.
+   * - ``make regress``
+     - Every test of ``dv/tests.mk`` in the same way, outside CI. This adds
+       every seed, the full lengths, the error-counter saturation tests, and
+       a copy of every full-length top-level test with the formal checkers
+       bound (``*_sva``). The test plan lists what each list holds and why.
+   * - ``make formal``
+     - The SymbiYosys jobs of ``formal/``, each under its own time limit, as
+       many at once as the usable cores and free memory hold. It prints one
+       line per property and one per job, with the result (proved by
+       induction or bounded), the depth and the time. Each property is also
+       bound into the simulations as a concurrent assertion (``dv/sva``).
+   * - ``make mutants``
+     - Every row of the mutant table ``dv/mutants/mutants.tsv``. A row is a
+       planted fault, applied to a copy of the tree and run against the
+       shortest test seen to kill it, at one simulator thread and ending at
+       the first error. As many rows run at once as the usable cores and free
+       memory allow. Killed rows, rows proved equivalent (eqy) and waived rows
+       are reported apart, with counts and times.
+   * - ``make coverage``
+     - The tests of ``CI_TESTS`` in Verilator with line and branch coverage
+       of ``rtl/`` and the cover points of the test plan, merged over the
+       passing runs and reported per file and per unit. The checker-bound
+       copy ``top_l2l3_ci_sva`` is left out, because its checkers add no line
+       of ``rtl/``. The stage and the parser and deparser units are each
+       built once as blocks of their own. The target fails below 90 % of
+       lines or of branches, on a cover point never hit, and on a test
+       failure not listed in ``dv/known_failing.txt`` or
+       ``dv/vl_known_failing.txt``. The exclusions and their reasons are in
+       ``dv/coverage_exclusions.txt``.
+   * - ``make vl-test``
+     - The same tests in Verilator without coverage. ``VL_TESTS`` selects
+       others.
+   * - ``make synth``
+     - Synthesis at the ASAP7 slow corner of the parser engine, the parse
+       entry store, the rest of each top, and the stage twice (once for
+       stages 1 to 11 and once as stage 0), each netlist proved equal to its
+       RTL. A netlist is rebuilt when an RTL file or the constraints change.
+   * - ``make synth-unit U=module``
+     - One module alone, with its equivalence check.
+   * - ``make boundary-timing``
+     - The netlists of stage 0 and stage 1, and of two copies of stage 1,
+       joined at the stage bus, buffered for pin load and timed as one
+       design.
+   * - ``make pnr``, ``make pnr-UNIT``
+     - Layout of the units in ``syn/units`` (see `Layout`_).
+   * - ``make gate``
+     - The routed netlist of every laid-out unit under its own unit bench,
+       from unknown state, and a reset bench of the control unit.
+   * - ``make gate-top``
+     - The synthesized netlist of one stage in place of that stage's RTL in
+       a top-level test of the ingress. With ``GATE_TOP=pzl_egress_top`` it
+       runs the routed netlist of the egress admission in ``top_egress``.
+
+Performance targets
+===================
+
+The target tests run in ``make test`` at their full figures, and the parser
+rewrite test in ``make regress`` at two seeds. Latency is counted in clocks
+from header in to metadata out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 40 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Back-to-back headers, 12 stages executing
+     - 20,000 with no bubble
+     - 20,000 in 20,000 clocks, 0 stalls, 0 bubbles
+     - ``make test`` (``top_throughput``)
+   * - Back-to-back headers, 12 stages, all 24 SALUs on one index every clock
+     - 20,000 with no bubble
+     - 20,000 in 20,000 clocks, 0 stalls, 0 bubbles
+     - ``make test`` (``top_salu_throughput``)
+   * - Latency, deep parse, all stages match-dependent
+     - constant, 160 or less
+     - 156 for every packet
+     - ``make test`` (``top_latency``)
+   * - Egress, back-to-back headers, 12 stages, all 24 SALUs on one index
+       every clock
+     - 20,000 with no bubble
+     - 20,000 in 20,000 clocks, 0 stalls, 0 bubbles at the header port and
+       at the transmit port
+     - ``make test`` (``top_egress``)
+   * - Egress, latency, deep parse, all stages match-dependent
+     - constant, 160 or less
+     - 156 for every packet, equal to the formula
+     - ``make test`` (``top_egress``)
+   * - Latency over the programs of ``top_dependencies``
+     - constant per program, 160 or less
+     - 48 (shallow, stages 1 to 11 none) to 156 (deep, all match), each equal
+       to the formula for every packet
+     - ``make test`` (``top_dependencies``)
+   * - Ternary commits under full traffic, 12 stages
+     - one per 64 clocks, no torn lookup
+     - 368 commits (chained and unchained), taking 13.1 clocks each on
+       average and 49 at most, and 0 torn lookups in 5,213 packets
+     - ``make test`` (``top_ternary_commit``)
+   * - Parse entry commits and emit writes under back-to-back traffic
+     - every packet uses whole entries
+     - 2,256 commits and 750 emit writes over two seeds and 168,447 packets,
+       each packet equal to the model under whole old or whole new entries
+     - ``make regress`` (``top_parser_rewrite``,
+       ``top_parser_rewrite_s2``)
+
+CI runs
+=======
+
+The budget of the whole CI run (``.ci/run``) is 45 minutes on eight cores,
+and the requirements aim at half an hour. It is 105 minutes on two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 50 20
+
+   * - Run
+     - Budget
+     - Measured
+     - Make target
+   * - Eight cores
+     - 45 minutes
+     - Met. The run at the landing of commit d8af527 passed in 32 minutes
+       (1,896 s), and its split by target is not on record. The CI variants
+       have been shortened since. Release 1.0 took 35 minutes (2,084 s).
+     - ``.ci/run``
+   * - Two cores
+     - 105 minutes
+     - Met. 102 minutes (6,095 s) from a clean clone of commit 11e1058 under
+       ``taskset -c 0,1`` with an empty ``HOME`` and nothing else running.
+       An earlier run of commit 23037e6, beside other work and with longer CI
+       variants, took 131 minutes. Release 1.0 took 96 minutes (5,771 s).
+     - ``.ci/run`` under ``taskset -c 0,1``
+
+The eight-core run of 32 minutes does not reach the half-hour aim, and it was
+measured before the CI variants were shortened. The two-core run of commit
+11e1058 meets its budget with three minutes to spare. Its targets took the
+times below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Target
+     - Time
+     - Result
+   * - ``make lint``
+     - 206 s
+     - passed
+   * - ``make elab``
+     - 7 s
+     - passed
+   * - ``make test``
+     - 1,404 s
+     - 72 passed
+   * - ``make coverage``
+     - 2,715 s
+     - 71 passed, with the figures of `Coverage`_
+   * - ``make formal``
+     - 240 s
+     - 12 of 12 proved
+   * - ``make mutants``
+     - 1,523 s
+     - the figures of `Mutants`_
+
+Full test list
+==============
+
+``make regress`` ran on the current RTL in parts, from clean clones of
+commits 36b8bb9, 00bf622 and c9b7045, whose RTL and formal checkers are the
+current ones. All 152 tests of the full list passed, with 41,700 s of
+processor time in all. The longest run was ``top_sat_unclaimed_sva`` at
+1,504 s, and the largest was ``top_reset_traffic_s2_sva`` at 6.5 GB. The parts
+ran beside other work, so their wall times are not given.
+
+Two runs needed a second go. ``top_reset_traffic_sva`` was stopped by the
+kernel for want of memory while eight of the largest runs shared the machine,
+and it passed when run alone (1,243 s, 5.8 GB). The exact-match benches
+``exact`` and ``exact_s2`` failed in the first part, because the bench took
+the new ``TERN_RANGE`` offset as an unused one. With the bench corrected they
+passed in the last part, beside the ternary benches with their region phases
+for the reduced block.
+
+Every test of ``make regress`` has passed on the current RTL, 162 of 162 and
+none failing. The 72 tests of the CI list passed in the CI runs above, and 50
+and 40 more passed in runs of lists given to ``make regress``.
+
+Synthesis
+=========
+
+Synthesis runs at the ASAP7 slow corner with the 2.778 ns clock. Every unit
+must meet the clock, and every netlist is proved equal to its RTL. The slacks are the estimate of the layout
+made by the synthesis tool. The tool spends spare time on area, so a margin of
+a few picoseconds is what area recovery left, not the depth of the logic.
+``make synth`` runs its units one at a time, because the stage and top builds
+take 8 to 11 GB and their proofs 10 to 17 GB. The stage is built twice because
+stage 0 has no dependency select at its entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 17 9 26 10 10 10
+
+   * - Unit
+     - Make target
+     - Slack (ps)
+     - Worst path
+     - Cells
+     - Registers
+     - Run
+   * - Stage 0
+     - ``make synth`` (stage step)
+     - 9.9
+     - from the RAM read-row register of a stateful ALU to its predicate
+       register. The stage-bus outputs keep 12.8 ps.
+     - 1,586,448
+     - 177,699
+     - commit 3481f4b
+   * - Stages 1 to 11 (one netlist, the stage index a tied input)
+     - ``make synth`` (stage-1 step)
+     - 9.2
+     - inside a stateful ALU. The stage-bus outputs keep 18.6 ps.
+     - 1,268,374
+     - 177,724
+     - commit 3481f4b
+   * - Parser engine
+     - ``make synth``
+     - 8
+     -
+     - 279,495
+     - 13,496
+     - commit 3481f4b
+   * - Parser entry store
+     - ``make synth``
+     - 2.1
+     -
+     - 377,563
+     - 100,172
+     - commit 3481f4b
+   * - Rest of the ingress top (stages and parser units as black boxes)
+     - ``make synth`` (``pzl_top`` step)
+     - 5.4
+     - from the output of a parser engine (a black box, taken to arrive at
+       0.4 of the period) into the tail register of the parser
+     - 1,058,638
+     - 153,729
+     - commit eca6156
+   * - Rest of the egress top (the same black boxes)
+     - ``make synth`` (``pzl_egress_top`` step)
+     - 0.6
+     - the same path
+     - 1,064,008
+     - 154,637
+     - commit eca6156
+   * - Stateful ALU alone
+     - ``make synth-unit U=...``
+     - 20
+     -
+     -
+     -
+     - an earlier run
+   * - Meters alone
+     - ``make synth-unit U=...``
+     - 1
+     - the refill path
+     -
+     -
+     - an earlier run
+   * - Counters alone
+     - ``make synth-unit U=...``
+     - 24
+     -
+     -
+     -
+     - an earlier run
+   * - Ternary block alone
+     - ``make synth-unit U=pzl_ternary``
+     - 101
+     - the entry write path, with the region mask
+     -
+     -
+     - release 1.0
+
+Every netlist of the table was proved equal to its RTL. The parser engine is
+proved at its default parameters only.
+
+The stage, parser engine and parse entry store rows come from one
+``make synth`` in a clean clone of commit 3481f4b, which ended with exit
+status 0 after 3,470 s with every step proved equal. The RTL of those units is
+unchanged since. The packages have gained the egress types and constants,
+which those units do not use. The two rest-of-top rows come from the
+``pzl_top`` and ``pzl_egress_top`` steps of ``make synth`` on commit eca6156,
+whose RTL differs from the current RTL only in formatting and in assertions,
+which synthesis does not read. The rest of the ingress top gives the same cell
+and register counts as before the pipeline core was added. The ternary block
+alone ran on the RTL of release 1.0. The stateful ALU, meter and counter rows
+come from earlier runs of the same RTL of those units, made before the region
+was added to the packages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step on commit eca6156
+     - Synthesis
+     - Proof
+     - Peak memory
+   * - ``pzl_top``
+     - 195 s
+     - 379 s
+     - about 10.6 GB, the proof 11.6 to 12.0 GB
+   * - ``pzl_egress_top``
+     - 293 s
+     - 610 s
+     - about 10.6 GB, the proof 11.6 to 12.0 GB
+
+Stage-to-stage path
+-------------------
+
+``make boundary-timing`` joins the stage netlists at the stage bus, buffers
+them for pin load and times them as one design, with zero-length wires and
+ideal clocks. The target is one period less a wire allowance of 200 ps, which
+stands for the placed wires that the figure does not use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Join
+     - Spare time
+     - Worst endpoint
+   * - Stage 0 to stage 1
+     - 1,565.5 ps
+     - on the configuration ring
+   * - Stage 1 to stage 2 (two copies of stage 1)
+     - 1,565.9 ps
+     - on the configuration ring
+
+The next worst endpoint keeps 1,570 ps.
+
+Layout
+======
+
+``make pnr`` lays out each unit named by a file in ``syn/units``, one at a
+time, and ``make pnr-UNIT`` lays out one unit. The unit is synthesized at the
+sizes that its file gives, placed and routed by the stock OpenROAD flow with
+``syn/config.mk`` and ``syn/pzl.sdc``, and timed after routing at the ASAP7
+slow (WC) and fast (BC) corners with the 2.778 ns clock and the separate
+minimum and maximum delays of the ports. Its routed netlist is proved equal to
+its RTL. RAMs are the macros of the platform. No timing exception is used
+beyond the false path of the SDC from the reset port.
+
+``syn/pnr_report.py`` prints the figures below from the reports of the flow.
+It fails on a missing report, a line that it does not understand, negative
+slack, an unrouted net, a routing DRC violation or a missing proof.
+
+Every row was measured with the current port budgets (minimum input delay
+80 ps, minimum output delay -62 ps). The control unit and both admission
+builds were laid out on the current RTL with ``make pnr-pzl_csr``,
+``make pnr-pzl_ingress`` and ``make pnr-pzl_ingress_egress``. The last of
+these ran on commit eca6156, whose RTL differs from the current RTL in
+formatting and assertions only. The figures of the control unit equal those of
+the earlier run to the digit. Every other row comes from one ``make pnr`` in a
+clean clone of commit 3481f4b (2,590 s on four cores, exit status 0), and the
+RTL of those units is unchanged since. The layout covers 14 of 14 units, and
+every unit meets every figure. Slacks are in ps, and the area includes the RAM
+macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 11 12 7 7 6 7 6 7 6 12
+
+   * - Unit
+     - Size
+     - Cells (synthesis / routed)
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Unrouted nets
+     - DRC
+     - Equivalence
+   * - Control unit (``pzl_csr``)
+     - full
+     - 5,981 / 10,533
+     - 1,088
+     - 312.5
+     - 25.7
+     - 439.2
+     - 6.6
+     - 0
+     - 0
+     - proved
+   * - Ingress admission (``pzl_ingress``)
+     - full
+     - 17,043 / 35,010
+     - 3,785
+     - 1,427.6
+     - 37.3
+     - 1,542.1
+     - 2.6
+     - 0
+     - 0
+     - proved
+   * - Egress admission (``pzl_ingress`` with ``DIRECTION`` egress, laid
+       out as ``pzl_ingress_egress``)
+     - full
+     - 18,393 / 44,972
+     - 4,760
+     - 1,333.4
+     - 60.5
+     - 1,501.4
+     - 5.5
+     - 0
+     - 0
+     - proved
+   * - Gateway (``pzl_gateway``)
+     - full
+     - 26,140 / 34,172
+     - 2,927
+     - 1,190.3
+     - 27.1
+     - 1,706.8
+     - 8.1
+     - 0
+     - 0
+     - proved
+   * - Stage decode (``pzl_stage_decode``)
+     - full
+     - 4,833 / 23,245
+     - 2,190
+     - 844.5
+     - 47.0
+     - 1,116.3
+     - 5.1
+     - 0
+     - 0
+     - proved
+   * - Ternary block (``pzl_ternary``)
+     - 16 of 256 entries
+     - 26,953 / 54,053
+     - 6,129
+     - 1,458.3
+     - 55.4
+     - 1,835.4
+     - 5.7
+     - 0
+     - 0
+     - proved
+   * - Stateful ALU (``pzl_salu``)
+     - full
+     - 14,888 / 28,664
+     - 20,892
+     - 100.3
+     - 90.3
+     - 1,227.5
+     - 17.7
+     - 0
+     - 0
+     - proved
+   * - Meters (``pzl_meter``)
+     - full
+     - 9,794 / 19,863
+     - 11,271
+     - 367.6
+     - 75.6
+     - 1,391.0
+     - 10.6
+     - 0
+     - 0
+     - proved
+   * - Exact match (``pzl_exact``)
+     - full
+     - 11,029 / 40,555
+     - 60,266
+     - 499.4
+     - 100.4
+     - 1,086.5
+     - 16.0
+     - 0
+     - 0
+     - proved
+   * - Counters (``pzl_counter``)
+     - full
+     - 8,046 / 24,633
+     - 38,349
+     - 501.4
+     - 41.5
+     - 1,422.0
+     - 10.3
+     - 0
+     - 0
+     - proved
+   * - VLIW action unit (``pzl_vliw``)
+     - 8 slots per container group
+     - 31,173 / 42,514
+     - 3,926
+     - 471
+     - 50
+     - 1,632
+     - 14
+     - 0
+     - 0
+     - proved
+   * - Parser engine (``pzl_parser_engine``)
+     - 16 entries, 1 extraction, 64 slice bytes
+     - 36,431 / 126,572
+     - 13,831
+     - 616
+     - 66
+     - 1,449
+     - 4.6
+     - 0
+     - 0
+     - proved
+   * - Parse entry store (``pzl_parser_config``)
+     - 16 of 256 entries
+     - 27,005 / 47,223
+     - 5,152
+     - 270
+     - 43
+     - 412
+     - 6.5
+     - 0
+     - 0
+     - proved
+   * - Deparser (``pzl_deparser``)
+     - 4 of 128 emit entries
+     - 25,245 / 44,335
+     - 4,071
+     - 288
+     - 48
+     - 422
+     - 4.4
+     - 0
+     - 0
+     - proved
+   * - Digest (``pzl_digest``)
+     - 2 of 8 types, 4 of 16 fields
+     - 16,565 / 26,337
+     - 3,816
+     - 207
+     - 70
+     - 378
+     - 4.7
+     - 0
+     - 0
+     - proved
+
+Hold is repaired before routing on the wire estimate of the global route,
+which on some RAM pins is twice the routed delay. After detailed routing the
+route script therefore extracts the wires and checks hold at both corners.
+Only where hold misses does it repair hold on the routed wires and route the
+touched nets again (the exact match needed 47 buffers in one round).
+
+The tiles of the counters are placed so that each pin edge has an M3 track
+4 nm outside it and the nearest M5 track at least 7 nm outside
+(``PZL_MACRO_M3_OUTSIDE``). At their column pitch of 52.92 um the default
+placement put alternate columns out of step with the M3 tracks, and the router
+then left thousands of spacing violations at those edges.
+
+Most of the growth from the synthesized to the routed cell count is hold
+buffers. The clock trees of the RAM units reach 83 to 258 ps at the fast
+corner, against the 46 ps tree behind the input budget of 80 ps, and hold
+carries the full clock uncertainty of 50 ps, so short paths are padded. Hold
+buffers are 8,675 of the 28,664 cells of the stateful ALU and 66,548 of the
+126,572 cells of the parser engine. Pins use every track of M4 to M7, because
+each unit carries the PHV at its ports. The stage decode has about 24,000 pins
+and no registers, and it is placed at 2 percent utilization so that its pins
+fit.
+
+Gate level
+==========
+
+The target is that every routed unit passes its bench, and that one top-level
+test passes with a netlist and every control output known after reset.
+
+Unit netlists
+-------------
+
+``make gate`` runs the routed netlist of every unit of `Layout`_ under its own
+unit bench, with the cell models of the kit, no timing and every register
+unknown at the start, and adds a reset bench of the control unit. The stage
+decode is left out because it has no bench of its own. A unit laid out at
+reduced sizes runs its bench at those sizes, and the test plan lists what each
+reduced bench leaves out.
+
+``make gate`` ran on the netlists of the clean-clone ``make pnr`` of commit
+3481f4b (216 s). Twelve runs passed there. The exact-match and ternary benches
+failed because the benches of that clone predate the region register (the
+exact-match bench took offset 0x028 as unused, and the ternary bench left the
+region ports open). With the current benches both netlists pass under the
+same gate rule. Taken together, 13 routed units pass their benches, and the
+control unit passes its reset bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Netlist
+     - Result
+   * - Control unit
+     - The unit bench passes. The reset bench finds every control output
+       known in each of the 200 clocks after reset.
+   * - Ingress admission, gateway, meters, stateful ALU, exact match, ternary
+       block (16 entries)
+     - The unit bench passes.
+   * - Egress admission
+     - The admission bench in its egress build passes, with 10,338 packet
+       records compared (3,237 originals, 3,305 multicast copies, 3,249
+       mirror copies, 547 copies of kind 3 and 666 bad headers). This run
+       merged the current benches with the egress netlist of commit eca6156.
+   * - Counters
+     - 15,730 packets, 10,570 checks, 8,192 rows compared, 0 errors
+   * - Parse entry store (16 entries)
+     - 22,892 packets, 4,620 of two passes, 600 entry commits under traffic,
+       none torn
+   * - Deparser (4 emit entries)
+     - 2,944 packets, 78,139 checks, 0 errors
+   * - VLIW (8 slots per group)
+     - 3,665 inputs compared, 0 mismatches
+   * - Digest (2 types, 4 fields)
+     - 1,500 records, 14,533 checks, 0 errors
+   * - Parser engine (16 entries, 1 extraction)
+     - 2,279 packets, none of two passes
+
+Netlists in a top-level test
+----------------------------
+
+``make gate-top`` puts one netlist in place of its RTL in a top-level test,
+with the rest of the block in RTL, and runs from unknown state through reset.
+The test passes only with every control output known after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 35 15
+
+   * - Netlist
+     - Test
+     - Result
+     - Run
+   * - Synthesized stage for stages 1 to 11 (1,268,374 cells) in stage 2,
+       which holds the IPv4 route table
+     - ``top_l2l3``
+     - passed, 3,000 packets compared with no mismatch, every control output
+       known in all 14,944 clocks after reset
+     - 557 s on a loaded machine, release 1.0
+   * - Stateful ALU in stage 0
+     - ``top_l2l3``
+     - passed
+     - 494 s, 2.3 GB, an earlier run
+   * - Routed egress admission in the egress block
+       (``make gate-top GATE_TOP=pzl_egress_top``)
+     - ``top_egress`` (37,958 clocks, the intrinsic and copy checks, then the
+       throughput target of 20,000 headers)
+     - passed, every control output of the egress top known in all 37,958
+       clocks after reset
+     - 116 s
+   * - Synthesized ingress admission
+     - ``top_l2l3`` (14,944 clocks)
+     - passed in the same way
+     - 151 s
+
+The stage run was made on release 1.0. The rule now reaches the stages
+through the pipeline core, and it has not been run again with a stage netlist,
+because the stage step of ``make synth`` was not run again (the stage RTL is
+unchanged). The whole block at gate level, about 18 million cells, has not
+been simulated.
+
+Formal proofs
+=============
+
+The target is every property proved, with the depth of each bounded proof
+stated. ``make formal`` ran 12 jobs, and every property was proved. Where a size or
+depth is not given below, the Formal proofs section of the test plan gives it
+with each property.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Job
+     - Size
+     - Result
+   * - AXI4-Lite slave
+     -
+     - proved by induction
+   * - Digest FIFO
+     -
+     - proved by induction
+   * - Digest stream
+     -
+     - proved by induction
+   * - Admission, ingress build
+     -
+     - proved by induction
+   * - Admission, egress build with the egress record
+     -
+     - proved by induction, depth 6
+   * - Ternary encoder
+     -
+     - proved by induction
+   * - Ternary block
+     - 4 entries and a free region per bank
+     - proved by induction, depth 6
+   * - Parser
+     - 2 engines, 2 entries, extraction free
+     - proved by induction, depth 20
+   * - Stateful ALU
+     - 4 rows
+     - bounded at depth 9
+   * - Counters
+     - 4 pairs
+     - bounded at depth 9
+   * - Meters
+     - 2 rows, symbolic token update
+     - bounded at depth 12
+   * - Exact match
+     - 2 rows per way
+     - bounded at depth 12
+
+Coverage
+========
+
+``make coverage`` ran in the clean-clone two-core CI run of commit 11e1058.
+It merged the 71 runs of the CI list in Verilator (all but the checker-bound
+copy), the egress tests among them, and every run passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Figure
+     - Target
+     - Measured
+   * - Lines of ``rtl/``
+     - 90 %
+     - 2,308 of 2,323 (99.4 %)
+   * - Branches of ``rtl/``
+     - 90 %
+     - 598 of 605 (98.8 %)
+   * - Cover points of the test plan
+     - every point hit
+     - 29 of 29 hit
+   * - Lowest units
+     - 90 %
+     - ``mem`` branches 94.4 %, ``stage`` lines 98.9 %
+
+Three rules of ``dv/coverage_exclusions.txt`` exclude 49 lines and branches.
+They cover elaboration-time functions and one branch whose test is constant
+true.
+
+Mutants
+=======
+
+The target is every row killed or proved equivalent, with at most 2 waived.
+The table has 108 rows, and ``make mutants`` (in ``.ci/run``) gave the
+results below in the two-core CI run of commit 11e1058.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Result
+     - Rows
+     - Rows named
+   * - Killed
+     - 99
+     -
+   * - Proved equivalent by eqy
+     - 8
+     - M11, M46, M52, M54, M70, M92, M102, M109
+   * - Waived
+     - 1
+     - M97
+   * - Failed
+     - 0
+     -
+
+M97 is waived. It widens the reset loop of the stage-bus taps to a tap that
+does not exist. With every submodule of the stage as a black box, both copies
+elaborate to the same netlist, but eqy gives no answer on the stage within the
+time and memory of a run.
+
+M30 is killed by the assertion of the extra byte slot that the fault builds,
+and it is no longer waived. M11, M46, M52, M54, M70 and M92 are proved equal
+by eqy in every run. M26, M36, M51 and M52 had left the table with their
+lines, and they are back on the lines that now do their jobs. The fault of M37
+is row M93 (see the Mutants section of the test plan). No rows were drawn for
+the stage index as a strap input or for the reduced-size parameters of the
+parser, deparser, digest and VLIW.
+
+No mutant row lies on a line that only an egress top-level test reaches,
+because the egress top and the ``ID`` parameter of the control unit hold no
+line that the operators of the draw script change. M109 (the tie-off of the
+egress fields in the ingress top) is proved equal by eqy on the whole top with
+its large units as black boxes, which takes about five minutes of
+``make mutants``.
+
+Checks that are partial
+=======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - What is left out, and why
+   * - Formal sizes
+     - The ternary block is proved at 4 entries and the parser at 2 engines
+       and 2 entries, with a free value in place of the extraction of the
+       parser. Their full sizes and the extraction are checked in simulation
+       only.
+   * - Formal arithmetic
+     - The meter proof uses a symbolic token update, and the stateful ALU
+       proof takes the new cells of a packet from the design, so neither
+       proves the arithmetic. The unit benches check it. The exact-match
+       proof limits keys to four values.
+   * - Bound checkers
+     - The formal checkers of ``dv/sva`` run in every simulation of their
+       unit benches and, in the CI list, in ``top_l2l3_ci_sva``. Every other
+       top-level test carries them only in ``make regress``.
+   * - ``TERN_RANGE.clipped``
+     - At the top level only the directed reads of ``top_ternary_flip`` and,
+       in the full list, of ``top_ternary_edges`` check it. A probe of faults
+       applied to copies of the region lines found that
+       ``top_random_program_s1`` misses a clipped bit taken from the active
+       bank or one unit off at the end, which the directed list of
+       ``top_ternary_flip`` kills. Two probe faults survived every test and
+       are equivalent in behaviour. One is the reset value of the region mask
+       register, which is reloaded in every clock before any lookup can use
+       it. The other takes the mask from the region one clock later, which
+       differs only where the input rule of the block (checked by
+       ``a_region_current``) forbids a region change.
+   * - Mutant M97
+     - Waived, because eqy gives no answer on the stage (see `Mutants`_).
+   * - ``top_random_program`` goals
+     - The test builds each of its thirteen required results into the program
+       that it draws and confirms them on the planning model before loading,
+       drawing again if one is missing, and it sends 10 % of packets along
+       flows that reach a goal. Control operations under traffic, timestamps
+       and stateful ALU values can still take a flow off its planned path, so
+       each goal is likely but not certain within a run. The end-of-test
+       check still fails a run that misses one.
+   * - Stateful RAMs in Verilator
+     - The end-of-test comparison reads a copy that each RAM refreshes one
+       clock after every write to a row. A fault that changes a row without a
+       write is therefore seen in Verilator only through the reads of the
+       control port. The simulator compares the arrays themselves.
+   * - Gate level
+     - Each routed unit runs at its layout size, and the reduced benches leave
+       out what the test plan lists. One stage netlist ran in a top-level
+       test. The gate run of the parser engine had no packet of two passes.
+       The whole block at gate level, about 18 million cells, has not run.
+   * - ``top_egress``
+     - The stateful ALU outputs and meter colours of the egress are checked
+       only against the reference model. The second monitor, which uses no
+       model, checks the intrinsic bytes, the meter time, ``drop``, the copy
+       handling and the metadata fields. The targets are measured in deep
+       mode, so the egress latency in shallow mode (136) is not measured. In
+       the mixed phase the transmit side never runs out of credits.
+   * - ``top_system``
+     - The test loads a ternary and an exact table in each block and changes
+       table entries under traffic, about one change in 15 packets and six or
+       seven in its CI run. That each kind of change happens at least once
+       rests on its fixed seed. It writes no ternary entry under traffic,
+       drops no digest record, applies no reset, and checks the egress copies
+       of bad headers by their metadata and user words only.
+   * - Egress mutants
+     - No mutant row lies on a line that only an egress top-level test
+       reaches (see `Mutants`_).
+   * - Coverage counting
+     - Coverage counts the line points of Verilator, which cover procedural
+       code only. Verilator 5.052 counts no case arm or branch whose only
+       statement is a ``return`` in a function, so such arms show as holes.
+
+Weaknesses and limits
+=====================
+
+Timing and layout
+-----------------
+
+- The input budget covers the 46 ps clock tree of the control unit, but the
+  trees of the RAM units reach 83 to 258 ps at the fast corner and hold
+  carries the full 50 ps uncertainty. Their short paths are therefore still
+  padded with hold buffers, and the parser engine meets hold with 66,548 of
+  them, about half its cells.
+- The largest hold time of a RAM pin in the digest is 50 ps, beyond the 14 ps
+  that the output budget assumes. This matters only where a port of another
+  unit feeds such a pin directly.
+- The synthesis margins are thin. The meter alone has 1 ps on its refill path,
+  the parse entry store 2 ps and stages 1 to 11 9 ps inside a stateful ALU.
+  The rest of the ingress top has 5.4 ps and the rest of the egress top
+  0.6 ps, both from a parser engine output into the tail register of the
+  parser. Synthesis takes that output to arrive at 0.4 of the period, and it
+  leaves a register at about 192 ps.
+- The ingress build of the admission synthesizes to 17,043 cells, where
+  release 1.0 gave 17,041, because its record is now formed through the part
+  shared by both directions. Its routed netlist is proved equal to the
+  current RTL, and the rest of the ingress top gives the same cell and
+  register counts as before.
+- The stage-to-stage figure uses no placed wires. The 200 ps allowance stands
+  for them.
+- The region select of the ternary block (a multiplexer on the bank of the
+  lookup for each of the 256 entries and an AND into the match vector) sits
+  in the first clock of the encoder. It is synthesized at full size but laid
+  out only at 16 entries.
+- Synthesis warns that the reads of ``i_flip_mask`` and of the staging words
+  in the control unit can pass the end of their arrays. Both indices are
+  guarded, because a stage number past the last one is never decoded as a
+  stage and the staging read index is set to 0 outside the staging words.
+  The tool does not follow the guards.
+- In ``make synth`` the parser engine is proved at its default parameter
+  only.
+- In a netlist started from unknown values, ``o_pred`` of the stateful ALU
+  can be unknown before the first reset.
+
+Ternary banks and flips
+-----------------------
+
+- A packet sees the whole ternary table of one bank, because a bank is
+  written only as the shadow bank and a flip is held until the packets ahead
+  of its marker have left. The stage asserts the key length against the
+  region between the key and the compare clocks (``a_region_chained``), but
+  no assertion states that the banked settings of a packet stay unchanged
+  while it is in the stage. The scoreboards of ``top_ternary_flip`` and the
+  random program are what would see a breach.
+- The scoreboard places a flip among the headers by the clock of its ``CMD``
+  write response at the ports, but still takes the order of headers and
+  other control slots from the input of the parser inside the block. A flip
+  slot in the wrong clock shows only where a header is accepted next to it.
+  ``top_ternary_flip`` gives every flip such a header, and the random program
+  requires one for at least one flip a run. With its number of rewrites set
+  to 0 (the default is 6), one ``TERN_RANGE`` read of ``top_ternary_flip``
+  can fall while a flip is pending, where the specification allows either
+  shadow bank.
+- The region edges carry traffic at the top level only in
+  ``top_ternary_edges``, which is in the full list only. These edges are an
+  unchained region at entry 255 of count 1, regions of 1 to 3 units, chained
+  regions ending at pair 127 or starting at 128, a key length switched
+  between chained and unchained under one ``TERN_RANGE``, and key lengths of
+  41 to 63 under a region.
+
+Testbench
+---------
+
+- Under heavy memory pressure the simulator can restart a run from the
+  beginning in a slower mode. The run still passes but can take five times
+  its processor time (details in ``tools/README.rst``).
+- A refused parse-depth change or a bad command cannot meet an error-counter
+  clear in the same clock at the ports or in the bench of the control unit.
+  Both are raised in the clock of their own write, and the slave takes one
+  write at a time.
+- The top-level scoreboard checks digests as an in-order subsequence and by
+  their counters. Which records the limiter drops is checked clock by clock
+  only in the digest unit bench.
+- A ring transaction has no time-out, because the ring is a closed loop of
+  registers.
+- ``PKT_IN`` and ``PKT_OUT`` wrap in the bench of the control unit, which
+  presets them near their largest value. At gate level that bench cannot
+  preset them and skips the check.
+- ``top_random_program`` does not change parser, emit or digest registers
+  under traffic. ``top_spec_timing`` checks the clock from which each of them
+  takes effect.
+- ``top_reset_traffic`` resets once in mid-traffic per seed, then during and
+  just after initialization, and the full register and table check runs
+  after the last of the three. Its CI variant reads one stage drawn at random
+  in full and samples the others (the test plan gives the rules).
+  ``top_errors_ci`` sends the unclaimed commands of the even tables to stage
+  0 and of the odd ones to stage 11. The CI variants of the random program
+  load a quarter of the ternary entries and action-data rows drawn, with the
+  first of each kind of entry. The full tests in ``make regress`` do the
+  whole of each.
+- After an interrupted top-level Verilator build its folder must be removed,
+  because the hierarchical build then finds its verilation up to date and
+  looks for a make file that was never written.
+- The reference model and the tests take field layouts from the RTL
+  packages. The ``layout`` bench checks the packages and the register header
+  against every number that the specification gives (874 items), so the
+  layouts of the tests rest on that bench.
+- The top-level scoreboard steps the reference model from the input slot of
+  the parser inside the block, not from the ports alone. Because it matches
+  digest records as an in-order subsequence, one wrong record makes every
+  later record report as a mismatch. Only ``top_digest_head`` checks that the
+  bytes above ``tkeep`` on the last beat of a record are zero.
+
+Naming
+------
+
+- The pipeline core takes the direction and the ``ID`` of the control unit as
+  two parameters, which the two tops set in agreement. Nothing checks that
+  they agree.
+- The kind of copy from the TM travels as a bare two-bit field in
+  ``tm_deq_t`` and at the egress header port, not as the enumeration of the
+  package.
+- In the admission unit a few ``_W`` names (``TS_LO_W`` and others) give the
+  index of a container among the 32-bit containers, not a width.
+
+Specified behaviour that a user may not expect
+==============================================
+
+The specification states each of the rules below.
+
+- A stage disabled in the bank of a packet does not evaluate its gateway, so
+  a packet whose next-table value names that stage runs no later table.
+- During initialization ``CMD_STATUS.busy`` reads 0 while writes to ``CMD``,
+  ``CMD_ADDR`` and the staging registers are held. A held write stalls every
+  later write until ``init_done`` is set.
+- Parse depth is a global mode. In the reset (shallow) mode a header that
+  needs more than 8 transitions ends with ``DEPTH``. In deep mode such a
+  header re-enters once, and every packet takes 20 more clocks. The mode
+  changes only while the pipeline is idle.
+- ``PARSER_CFG`` applies from headers accepted 17 clocks before the response
+  of its write, while ``EMIT`` and the digest ``FIELD`` registers apply to
+  packets leaving from 6 or 7 clocks after it. A packet can therefore be
+  parsed under the old setting and emitted under the new one. Neither is
+  banked, and a consistent change needs the ingress disabled and
+  ``STATUS.idle``.
+- ``PKT_IN`` and ``PKT_OUT`` are 32 bits with no read-and-clear, so at full
+  rate they wrap about every 12 s.
+- The unclaimed status of a posted write arrives when its slot returns, *L* -
+  6 clocks after it entered. After back-to-back commands, software cannot
+  tell which one was unclaimed without waiting for the slot.
+- After a write of ``CTRL.enable`` = 0, a header can still be accepted in the
+  first clock of the response of the write.
+- A reset cuts a digest record being sent, without ``tlast``.
+- ``RATE`` and ``BURST`` apply one clock after the response of the write.
+  Every other ring register has its new value before it.
+- An unchained ternary region always holds at least one entry. A bank that
+  must see no ternary entry uses match kind exact or keyless, or a region of
+  invalid entries. A chained region that starts past the last pair is empty.
+- ``TERN_RANGE.clipped`` is computed when it is read, from the range and key
+  length of the shadow bank, so a later ``TERN_KEY`` write can change it.
+- Ternary entries are shared by both banks, so an entry write inside the
+  active region takes effect for traffic at once, in stream order.
