@@ -443,8 +443,8 @@ failing case, its severity, the fix, and the test or run that covers it.
        between a chained and an unchained table under back-to-back traffic,
        every packet checked against the model); ``top_random_program``
        (regions drawn); mutant rows M100 to M103; ``make synth``,
-       ``make pnr-pzl_ternary`` and ``make regress`` on the new RTL (see the
-       README).
+       ``make pnr-pzl_ternary`` and ``make regress`` on the new RTL (see
+       Sign-off).
    * - T1
      - The bound checker of the ternary block follows one entry and requires
        a hit at or below it whenever it matches. With a region that starts
@@ -519,8 +519,8 @@ failing case, its severity, the fix, and the test or run that covers it.
        reset run and a short system test, with the long forms in
        ``make regress``, and the minutes that the egress adds to each target
        are measured.
-     - ``.ci/run`` from a clean clone on eight and on two cores (see the
-       README).
+     - ``.ci/run`` from a clean clone on eight and on two cores (see
+       Sign-off, CI runs).
    * - E3
      - A 16,350-byte packet given a 50-byte encapsulation queues at 16,400
        bytes, wraps to 16 on the 14-bit length and is taken as a bad header.
@@ -554,4 +554,4 @@ failing case, its severity, the fix, and the test or run that covers it.
      - ``make pnr`` and ``make gate`` list the egress admission build as a
        unit of its own, and ``make gate-top`` runs one egress top-level test
        with its netlist.
-     - ``make pnr``, ``make gate``, ``make gate-top`` (see the README).
+     - ``make pnr``, ``make gate``, ``make gate-top`` (see Sign-off).
