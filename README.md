@@ -32,8 +32,9 @@ differ.
 The specification is `doc/interface.rst`, the design review record
 `doc/design_review.rst`, the test plan `doc/test_plan.rst` and the sign-off
 record `doc/signoff.rst`. Software uses the C register header `sw/pzl_regs.h`.
-The tools are named only in `tools/`, and `tools/README.rst` gives their
-versions and the step that each one runs.
+Everything that names the simulator, synthesis, router and equivalence
+checker is in `tools/`, and `tools/README.rst` gives their versions and the
+tool of each step.
 
 ## Features
 
