@@ -26,6 +26,8 @@ module pzl_exact_formal
 
   logic [  EXACT_RAM_W-1:0] o_way_rdata;
   logic [EXACT_ENTRY_W-1:0] o_stash_rdata;
+  logic [  EXACT_RAM_W-1:0] o_row0;
+  logic [  EXACT_RAM_W-1:0] o_row1;
   logic                     o_hit;
   logic [  ACTION_ID_W-1:0] o_action;
   logic [    AD_ADDR_W-1:0] o_ad_addr;

@@ -28,6 +28,8 @@ module pzl_exact
     input  logic [EXACT_ENTRY_W-1:0] i_stash_wdata,
     output logic [  EXACT_RAM_W-1:0] o_way_rdata,
     output logic [EXACT_ENTRY_W-1:0] o_stash_rdata,
+    output logic [  EXACT_RAM_W-1:0] o_row0,
+    output logic [  EXACT_RAM_W-1:0] o_row1,
 
     // result select clock
     output logic                   o_hit,
@@ -132,6 +134,10 @@ module pzl_exact
   end
 
   assign o_way_rdata = row_data[way_sel_r[1]];
+
+  // both rows as the lookup compares them, for a selector lookup
+  assign o_row0 = row_data[0];
+  assign o_row1 = row_data[1];
 
   // stash, one set per bank
   exact_entry_t [            1:0][STASH_ENTRIES-1:0] stash_r;
