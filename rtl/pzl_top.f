@@ -31,6 +31,7 @@ rtl/stage/pzl_key_xbar.sv
 rtl/stage/pzl_hash.sv
 rtl/stage/pzl_clear_defer.sv
 rtl/stage/pzl_exact.sv
+rtl/stage/pzl_select.sv
 rtl/stage/pzl_action_fetch.sv
 rtl/stage/pzl_vliw_alu.sv
 rtl/stage/pzl_vliw_slot.sv
