@@ -17,12 +17,13 @@ module pzl_stage
 );
 
   // configuration
-  stage_cfg_t        cfg0;
-  stage_cfg_t        cfg1;
-  logic              active;
-  logic        [1:0] dependency;
-  dependency_e       dep;
-  logic              flip;
+  stage_cfg_t                  cfg0;
+  stage_cfg_t                  cfg1;
+  logic                        active;
+  logic        [          1:0] dependency;
+  dependency_e                 dep;
+  logic                        flip;
+  logic        [LIVE_BITS-1:0] live;
 
   pzl_stage_cfg u_cfg (
       .i_clk       (i_clk),
@@ -34,7 +35,8 @@ module pzl_stage
       .o_cfg0      (cfg0),
       .o_cfg1      (cfg1),
       .o_active    (active),
-      .o_dependency(dependency)
+      .o_dependency(dependency),
+      .o_live      (live)
   );
 
   // stage 0 always follows the parser; setting 3 counts as match
@@ -125,6 +127,7 @@ module pzl_stage
       .i_tern_region (tern_region),
       .i_prev_next_d6(i_prev.next_d6),
       .i_prev_next_d8(i_prev.next_d8),
+      .i_live        (live),
       .o_way_rdata   (way_rdata),
       .o_stash_rdata (stash_rdata),
       .o_tern_rdata  (tern_rdata),

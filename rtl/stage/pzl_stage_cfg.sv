@@ -12,7 +12,8 @@ module pzl_stage_cfg
     output stage_cfg_t                   o_cfg0,
     output stage_cfg_t                   o_cfg1,
     output logic                         o_active,
-    output logic       [            1:0] o_dependency
+    output logic       [            1:0] o_dependency,
+    output logic       [  LIVE_BITS-1:0] o_live
 );
 
   localparam int unsigned OFFSET_W = 12;
@@ -23,6 +24,8 @@ module pzl_stage_cfg
   localparam logic [OFFSET_W-1:0] ACTION_MAP_END = SREG_ACTION_MAP +
       OFFSET_W'(4 * NUM_ACTIONS / MAP_PER_WORD);
   localparam logic [OFFSET_W-1:0] SALU_END = SREG_SALU + OFFSET_W'(64 * NUM_SALU);
+  localparam logic [OFFSET_W-1:0] LIVE_END = SREG_LIVE + OFFSET_W'(4 * LIVE_WORDS);
+  localparam int unsigned LIVE_WORD_W = $clog2(LIVE_WORDS);
 
   // a packed pair, so that synthesis keeps both banks as registers rather than a memory
   stage_cfg_t [         1:0] bank_r;
@@ -51,6 +54,14 @@ module pzl_stage_cfg
   assign banked = offset < SREG_BANKED_END;
   assign shadow = bank_r[!active_r];
 
+  // liveness words, not banked
+  logic [ LIVE_WORDS-1:0][31:0] live_r;
+  logic                         live_hit;
+  logic [LIVE_WORD_W-1:0]       live_word;
+
+  assign live_hit  = (offset >= SREG_LIVE) && (offset < LIVE_END);
+  assign live_word = offset[2+:LIVE_WORD_W];
+
   // banked register decode
   always_comb begin
     int unsigned sel_idx;
@@ -72,10 +83,10 @@ module pzl_stage_cfg
     instr_idx    = 32'(salu_offset[5:4]);
     unique case (offset)
       SREG_TABLE_CTRL: begin
-        banked_rdata[0]   = shadow.enable;
-        banked_rdata[2:1] = shadow.kind;
+        banked_rdata[0] = shadow.enable;
+        banked_rdata[MATCH_KIND_W:1] = shadow.kind;
         shadow_nxt.enable = i_ring.data[0];
-        shadow_nxt.kind   = match_kind_e'(i_ring.data[2:1]);
+        shadow_nxt.kind = match_kind_e'(i_ring.data[MATCH_KIND_W:1]);
       end
       SREG_EXACT_KEY: begin
         banked_rdata[4:0]  = shadow.key_len;
@@ -128,6 +139,14 @@ module pzl_stage_cfg
             tern_clipped(tern_region_of(shadow.tern_len, shadow.tern_first, shadow.tern_count));
         shadow_nxt.tern_first = i_ring.data[TERN_RANGE_FIRST_LSB+:TERN_RANGE_W];
         shadow_nxt.tern_count = i_ring.data[TERN_RANGE_COUNT_LSB+:TERN_RANGE_W];
+      end
+      SREG_SELECT: begin
+        banked_rdata[CONT_IDX_W-1:0]   = shadow.sel_desc;
+        banked_rdata[8]                = shadow.sel_crc;
+        banked_rdata[16+:SEL_WINDOW_W] = shadow.sel_window;
+        shadow_nxt.sel_desc            = i_ring.data[CONT_IDX_W-1:0];
+        shadow_nxt.sel_crc             = i_ring.data[8];
+        shadow_nxt.sel_window          = i_ring.data[16+:SEL_WINDOW_W];
       end
       SREG_GW_CTRL: begin
         banked_rdata[0]         = shadow.gw.enable;
@@ -224,6 +243,11 @@ module pzl_stage_cfg
       end else if (offset == SREG_STATUS && !i_ring.write) begin
         ring_nxt.ack  = 1'b1;
         ring_nxt.data = {31'd0, active_r};
+      end else if (live_hit) begin
+        ring_nxt.ack = 1'b1;
+        if (!i_ring.write) begin
+          ring_nxt.data = live_r[live_word];
+        end
       end
     end
   end
@@ -234,6 +258,7 @@ module pzl_stage_cfg
       bank_r[1]    <= '0;
       active_r     <= 1'b0;
       dependency_r <= 2'd0;
+      live_r       <= '0;
       ring_r       <= '0;
     end else begin
       ring_r <= ring_nxt;
@@ -242,6 +267,9 @@ module pzl_stage_cfg
       end
       if (in_unit && i_ring.write && offset == SREG_DEPENDENCY) begin
         dependency_r <= i_ring.data[1:0];
+      end
+      if (in_unit && i_ring.write && live_hit) begin
+        live_r[live_word] <= i_ring.data;
       end
       if (i_flip) begin
         active_r <= !active_r;
@@ -254,10 +282,14 @@ module pzl_stage_cfg
   assign o_cfg1       = bank_r[1];
   assign o_active     = active_r;
   assign o_dependency = dependency_r;
+  assign o_live       = live_r;
 
 `ifndef SYNTHESIS
   if ((STAGE_BASE[OFFSET_W-1:0] != '0) || (STAGE_STRIDE[OFFSET_W-1:0] != '0)) begin : g_unit_check
     $error("pzl_stage_cfg: stage registers must start on a 4 KB unit");
+  end
+  if (SREG_LIVE[LIVE_WORD_W+1:0] != '0) begin : g_live_check
+    $error("pzl_stage_cfg: the liveness words must start on a boundary of their block");
   end
 
   a_ring_passes :

@@ -64,6 +64,8 @@ module pzl_stage_decode
         ((i_cfg.kind == MATCH_EXACT) || (i_cfg.kind == MATCH_EXACT_TERNARY));
     tag_m0.tern_look = tag_m0.may_run &&
         ((i_cfg.kind == MATCH_TERNARY) || (i_cfg.kind == MATCH_EXACT_TERNARY));
+    // kinds 5 to 7 start no lookup and take the miss result, as a keyless table
+    tag_m0.select = tag_m0.may_run && (i_cfg.kind == MATCH_SELECT);
     tag_m0.chained = 32'(i_cfg.tern_len) > TERN_HALF_BYTES;
 
     tag_m0.way = access && (in_slot.ctrl.tbl == TBL_EXACT) && (addr < (EXACT_WAYS * EXACT_ROWS));

@@ -25,6 +25,7 @@ module pzl_stage_match
     input  tern_region_t [                   1:0] i_tern_region,
     input  logic         [                   3:0] i_prev_next_d6,
     input  logic         [                   3:0] i_prev_next_d8,
+    input  logic         [         LIVE_BITS-1:0] i_live,
     output logic         [       EXACT_RAM_W-1:0] o_way_rdata,
     output logic         [     EXACT_ENTRY_W-1:0] o_stash_rdata,
     output logic         [$bits(tern_pair_t)-1:0] o_tern_rdata,
@@ -94,16 +95,40 @@ module pzl_stage_match
       .o_bit  (gw_bit_m3)
   );
 
-  // hash, match clock 2
-  logic [EXACT_ROW_W-1:0] crc0;
-  logic [EXACT_ROW_W-1:0] crc1;
+  // selector descriptor, read on entry as the gateway reads its containers
+  logic [31:0] desc_m0;
+  logic        desc_valid_m0;
+  logic [31:0] desc_m1_r;
+  logic [31:0] desc_m2_r;
+  logic        desc_valid_m1_r;
+  logic        desc_valid_m2_r;
+
+  pzl_cont_read u_desc_read (
+      .i_phv  (i_entry_phv),
+      .i_sel  (i_entry_cfg.sel_desc),
+      .o_value(desc_m0),
+      .o_valid(desc_valid_m0)
+  );
+
+  always_ff @(posedge i_clk) begin
+    desc_m1_r       <= desc_m0;
+    desc_m2_r       <= desc_m1_r;
+    desc_valid_m1_r <= desc_valid_m0;
+    desc_valid_m2_r <= desc_valid_m1_r;
+  end
+
+  // hash, match clock 2; the row takes the low bits, the selector a window of all 32
+  localparam int unsigned CRC_W = 32;
+
+  logic [      CRC_W-1:0] crc0;
+  logic [      CRC_W-1:0] crc1;
   logic [EXACT_ROW_W-1:0] row0_m2;
   logic [EXACT_ROW_W-1:0] row1_m2;
 
   pzl_hash #(
       .POLY (HASH_POLY0),
       .IN_W (EXACT_KEY_W),
-      .OUT_W(EXACT_ROW_W)
+      .OUT_W(CRC_W)
   ) u_hash0 (
       .i_data(key_m2 ^ {(EXACT_KEY_W / 32) {i_hash_cfg.seed0}}),
       .o_crc (crc0)
@@ -112,19 +137,32 @@ module pzl_stage_match
   pzl_hash #(
       .POLY (HASH_POLY1),
       .IN_W (EXACT_KEY_W),
-      .OUT_W(EXACT_ROW_W)
+      .OUT_W(CRC_W)
   ) u_hash1 (
       .i_data(key_m2 ^ {(EXACT_KEY_W / 32) {i_hash_cfg.seed1}}),
       .o_crc (crc1)
   );
 
-  assign row0_m2 = (crc0 & i_hash_cfg.row_mask0) | i_hash_cfg.row_base0;
-  assign row1_m2 = (crc1 & i_hash_cfg.row_mask1) | i_hash_cfg.row_base1;
+  assign row0_m2 = (crc0[EXACT_ROW_W-1:0] & i_hash_cfg.row_mask0) | i_hash_cfg.row_base0;
+  assign row1_m2 = (crc1[EXACT_ROW_W-1:0] & i_hash_cfg.row_mask1) | i_hash_cfg.row_base1;
 
   always_ff @(posedge i_clk) begin
     key_m3_r <= key_m2;
     key_m4_r <= key_m3_r;
   end
+
+  // A selector lookup reads both ways at its bucket row through the exact lookup's request
+  // register, so it meets no other access of the ways.
+  logic                   select_m2;
+  logic [EXACT_ROW_W-1:0] select_row_m2;
+  logic [EXACT_ROW_W-1:0] way_row0_m2;
+  logic [EXACT_ROW_W-1:0] way_row1_m2;
+  logic [EXACT_RAM_W-1:0] way_row0_m4;
+  logic [EXACT_RAM_W-1:0] way_row1_m4;
+
+  assign select_m2   = i_hash_tag.select;
+  assign way_row0_m2 = select_m2 ? select_row_m2 : row0_m2;
+  assign way_row1_m2 = select_m2 ? select_row_m2 : row1_m2;
 
   // exact match, ram request at match clock 2 and access at 3
   logic                     exact_hit;
@@ -144,9 +182,9 @@ module pzl_stage_match
   pzl_exact u_exact (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_look       (i_hash_tag.lookup),
-      .i_row0       (row0_m2),
-      .i_row1       (row1_m2),
+      .i_look       (i_hash_tag.lookup || select_m2),
+      .i_row0       (way_row0_m2),
+      .i_row1       (way_row1_m2),
       .i_way_ctrl   (i_hash_tag.way),
       .i_way_sel    (way_addr[EXACT_ROW_W]),
       .i_way_row    (way_addr[EXACT_ROW_W-1:0]),
@@ -163,11 +201,45 @@ module pzl_stage_match
       .i_stash_wdata(stash_wdata),
       .o_way_rdata  (o_way_rdata),
       .o_stash_rdata(o_stash_rdata),
+      .o_row0       (way_row0_m4),
+      .o_row1       (way_row1_m4),
       .o_hit        (exact_hit),
       .o_action     (exact_action),
       .o_ad_addr    (exact_ad_addr),
       .o_res_idx    (exact_res_idx)
   );
+
+  // selector, index at position 2, liveness at 4 and choice at 5
+  logic                          select_hit;
+  sel_choice_e                   select_choice;
+  logic        [ACTION_ID_W-1:0] select_action;
+  logic        [  AD_ADDR_W-1:0] select_ad_addr;
+  logic        [  RES_IDX_W-1:0] select_res_idx;
+
+  pzl_select u_select (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_look      (select_m2),
+      .i_crc0      (crc0),
+      .i_crc1      (crc1),
+      .i_crc_sel   (i_hash_cfg.sel_crc),
+      .i_window    (i_hash_cfg.sel_window),
+      .i_desc      (desc_m2_r),
+      .i_desc_valid(desc_valid_m2_r),
+      .o_row       (select_row_m2),
+      .i_row0      (way_row0_m4),
+      .i_row1      (way_row1_m4),
+      .i_live      (i_live),
+      .o_hit       (select_hit),
+      .o_choice    (select_choice),
+      .o_action    (select_action),
+      .o_ad_addr   (select_ad_addr),
+      .o_res_idx   (select_res_idx)
+  );
+
+  // the choice is seen by the checkers and cover points only
+  logic unused_select_choice;
+  assign unused_select_choice = ^select_choice;
 
   // ternary match, compare at position 2 and result at 5
   logic         tern_hit;
@@ -215,6 +287,7 @@ module pzl_stage_match
   // result select
   logic          exact_hit_m5;
   logic          tern_hit_m5;
+  logic          select_hit_m5;
   logic          hit_m5;
   logic    [3:0] next_in;
   logic          named_m5;
@@ -226,7 +299,8 @@ module pzl_stage_match
 
   assign exact_hit_m5 = i_sel_tag.lookup && exact_hit;
   assign tern_hit_m5 = i_sel_tag.tern_look && tern_hit;
-  assign hit_m5 = exact_hit_m5 || tern_hit_m5;
+  assign select_hit_m5 = i_sel_tag.select && select_hit;
+  assign hit_m5 = exact_hit_m5 || tern_hit_m5 || select_hit_m5;
 
   // next table after stage k - 1, from the tap that lines up with this clock
   always_comb begin
@@ -255,6 +329,10 @@ module pzl_stage_match
       if (tern_act.next_en) begin
         hit_next_m5 = tern_act.next_table;
       end
+    end else if (select_hit_m5) begin
+      result_m5.action  = select_action;
+      result_m5.ad_addr = select_ad_addr;
+      result_m5.res_idx = select_res_idx;
     end else begin
       result_m5.action  = i_sel_cfg.miss_action;
       result_m5.ad_addr = i_sel_cfg.miss_ad_addr;
@@ -289,6 +367,10 @@ module pzl_stage_match
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_sel_tag.pkt && !named_m5) |-> (next_table_m5 == next_in))
   else $error("pzl_stage %0d: packet that does not run changed its next table", i_stage_id);
+  a_one_lookup_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hash_tag.select |-> !i_hash_tag.lookup && !i_hash_tag.tern_look)
+  else $error("pzl_stage %0d: selector lookup decoded with another kind", i_stage_id);
   a_lookup_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_m5 |-> i_sel_tag.may_run)
   else $error("pzl_stage %0d: packet runs without a lookup", i_stage_id);

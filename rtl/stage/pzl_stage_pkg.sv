@@ -22,6 +22,7 @@ package pzl_stage_pkg;
     logic                bank;
     logic                lookup;
     logic                tern_look;
+    logic                select;
     logic                chained;
     logic                way;
     logic                stash;

@@ -759,7 +759,7 @@ module tb;
     logic ack;
     logic [31:0] rdata;
     // unknown offsets, read-only status, the dependency register, another stage
-    ring_access(1'b1, BASE | 20'h02C, 32'h1, ack, rdata);
+    ring_access(1'b1, BASE | 20'h030, 32'h1, ack, rdata);
     check(!ack, "write to an unknown offset is not acknowledged");
     ring_access(1'b0, BASE | 20'h120, 32'h5A, ack, rdata);
     check(!ack && rdata == 32'h5A, "read of an unknown offset passes unchanged");
