@@ -9,3 +9,4 @@ dv/sva/pzl_tcam_encoder_sva.sv
 dv/sva/pzl_meter_sva.sv
 dv/sva/pzl_exact_sva.sv
 dv/sva/pzl_parser_sva.sv
+dv/sva/pzl_select_sva.sv
