@@ -1464,6 +1464,18 @@ the ternary checker follows one entry drawn at every reset.
        such entry (ways before stash). This covers a cuckoo move: the key is
        found in every clock before, between and after its copy and the
        overwrite of its old place.
+   * - ``pzl_select``, full size
+     - ``a_sel_row``, ``a_sel_hit``, ``a_sel_choice``, ``a_sel_fields``,
+       ``a_sel_res_idx``
+     - induction, depth 4
+     - none
+     - With the CRCs, window, descriptor, both way rows and the 512-bit
+       liveness vector free in every clock, the row of every lookup is
+       bits 13:3 of the bucket index, and three clocks later the hit, the
+       choice (primary, backup, row fallback or miss), the action fields and
+       the resource index are those of the choice rule. The checker writes
+       the mask as 2\ :sup:`size` - 1 and the window as a part select, where
+       the unit uses a thermometer mask and a shifter.
    * - ``pzl_parser``, 2 engines, 2 entries, extraction free
      - ``a_parser_order``, ``a_parser_result``
      - induction, depth 20
@@ -1716,6 +1728,28 @@ its unit.
    * - ``c_exact_stash_hit``
      - exact
      - a lookup answered from the stash
+   * - ``c_select_primary``
+     - selector
+     - a lookup that takes its primary bucket
+   * - ``c_select_backup``
+     - selector
+     - a lookup that takes its backup bucket
+   * - ``c_select_fallback``
+     - selector
+     - a lookup that takes a primary of its group from the same way-0 row
+   * - ``c_select_miss_valid_desc``
+     - selector
+     - a lookup with a valid descriptor and no usable bucket
+   * - ``c_select_miss_invalid_desc``
+     - selector
+     - a lookup whose descriptor container is not valid
+   * - ``c_select_size_0``
+     - selector
+     - a lookup with a valid descriptor of size 0 (one bucket)
+   * - ``c_select_size_14``
+     - selector
+     - a lookup with a valid descriptor of size 14, or a larger size taken
+       as 14
    * - ``c_salu_same_index_d1``
      - SALU
      - packets on the same index 1 clock apart

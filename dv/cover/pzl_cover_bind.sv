@@ -49,6 +49,16 @@ bind pzl_exact pzl_cover_exact u_cover (
     .i_matches  (match_r)
 );
 
+bind pzl_select pzl_cover_select u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_look      (i_look),
+    .i_desc_valid(i_desc_valid),
+    .i_size      (i_desc[SEL_DESC_SIZE_LSB+:SEL_SIZE_W]),
+    .i_hit       (o_hit),
+    .i_choice    (o_choice)
+);
+
 bind pzl_salu pzl_cover_salu u_cover (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
