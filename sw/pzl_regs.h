@@ -161,6 +161,7 @@
 #define PZL_WAY1_ROWS 0x020u
 #define PZL_TERN_KEY 0x024u
 #define PZL_TERN_RANGE 0x028u
+#define PZL_SELECT 0x02Cu
 #define PZL_EXACT_KEY_SEL(j) (0x040u + 4u * (uint32_t)(j))
 #define PZL_TERN_KEY_SEL(j) (0x080u + 4u * (uint32_t)(j))
 #define PZL_GW_CTRL 0x140u
@@ -175,11 +176,13 @@
 #define PZL_SALU_OPER(s, i) (0x24Cu + 0x40u * (uint32_t)(s) + 0x10u * (uint32_t)(i))
 #define PZL_DEPENDENCY 0x800u
 #define PZL_STAGE_STATUS 0x804u
+#define PZL_LIVE(n) (0x840u + 4u * (uint32_t)(n)) /* not banked */
+#define PZL_LIVE_WORDS 16u
 
 #define PZL_EXACT_KEY_BYTES 16u
 #define PZL_TERN_KEY_BYTES 40u
 #define PZL_KEY_SEL_MASK 0x1FFu
-#define PZL_TABLE_CTRL_WORD(enable, kind) (((uint32_t)(enable) & 1u) | (((uint32_t)(kind) & 3u) << 1))
+#define PZL_TABLE_CTRL_WORD(enable, kind) (((uint32_t)(enable) & 1u) | (((uint32_t)(kind) & 7u) << 1))
 #define PZL_NEXT_TABLE_WORD(hit, miss) (((uint32_t)(hit) & 0xFu) | (((uint32_t)(miss) & 0xFu) << 4))
 #define PZL_MISS_ACTION_WORD(action, ad_addr) (((uint32_t)(action) & 0x1Fu) | (((uint32_t)(ad_addr) & 0xFFFu) << 8))
 #define PZL_MISS_RESOURCE_MASK 0x3FFFu
@@ -192,6 +195,24 @@
 #define PZL_MATCH_TERNARY 1u
 #define PZL_MATCH_EXACT_TERNARY 2u
 #define PZL_MATCH_KEYLESS 3u
+#define PZL_MATCH_SELECT 4u
+
+/* selector: SELECT word, group descriptor in the container SELECT names, and the liveness bit
+   of live_idx i, bit PZL_LIVE_BIT(i) of LIVE(PZL_LIVE_WORD(i)) */
+#define PZL_SELECT_WORD(desc, crc, window) \
+  (((uint32_t)(desc) & 0xFFu) | (((uint32_t)(crc) & 1u) << 8) | (((uint32_t)(window) & 0x1Fu) << 16))
+#define PZL_SEL_WINDOW_MAX 18u
+#define PZL_SEL_DESC(size, base) ((((uint32_t)(size) & 0xFu) << 16) | ((uint32_t)(base) & 0x3FFFu))
+#define PZL_SEL_SIZE_MAX 14u
+#define PZL_LIVE_WORD(live_idx) (((uint32_t)(live_idx) >> 5) & 0xFu)
+#define PZL_LIVE_BIT(live_idx) (1u << ((uint32_t)(live_idx) & 31u))
+
+/* selector bucket, 40 bits; bucket b of a way row in row bits 40b+39:40b, bucket index i in slot
+   i % 8 of row i / 8 */
+#define PZL_SEL_BUCKETS_PER_ROW 8u
+#define PZL_SEL_BUCKET(valid, action, ad_addr, live_idx)                                         \
+  ((((uint64_t)(valid) & 1u) << 39) | (((uint64_t)(action) & 0x1Fu) << 34) |                     \
+   (((uint64_t)(ad_addr) & 0xFFFu) << 22) | (((uint64_t)(live_idx) & 0x1FFu) << 13))
 
 #define PZL_DEP_MATCH 0u
 #define PZL_DEP_ACTION 1u

@@ -5,8 +5,8 @@ module tb;
   import pzl_cfg_pkg::*;
 
   // definitions in the register header, the include guard left out
-  localparam int unsigned HEADER_DEFINITIONS = 245;
-  localparam int unsigned MIN_ITEMS = 874;
+  localparam int unsigned HEADER_DEFINITIONS = 257;
+  localparam int unsigned MIN_ITEMS = 917;
   localparam longint unsigned ALL = 32'hFFFF_FFFF;
 
   import "DPI-C" function int pzl_layout_known(input string name);
@@ -188,6 +188,7 @@ module tb;
   stage_cfg_t    stage_cfg;
   emit_entry_t   emit_entry;
   digest_field_t digest_field;
+  sel_bucket_t   bucket;
 
   // ternary action fields by name, into both staging images
   task automatic tern_action_field(string field, int unsigned valid, int unsigned res_idx,
@@ -517,6 +518,7 @@ module tb;
     check_all("PZL_WAY1_ROWS", hdr("PZL_WAY1_ROWS"), SREG_WAY1_ROWS, 'h020);
     check_all("PZL_TERN_KEY", hdr("PZL_TERN_KEY"), SREG_TERN_KEY, 'h024);
     check_all("PZL_TERN_RANGE", hdr("PZL_TERN_RANGE"), SREG_TERN_RANGE, 'h028);
+    check_all("PZL_SELECT", hdr("PZL_SELECT"), SREG_SELECT, 'h02C);
     check_all("PZL_EXACT_KEY_BYTES", hdr("PZL_EXACT_KEY_BYTES"), EXACT_KEY_BYTES, 16);
     for (int j = 0; j < EXACT_KEY_BYTES; j++) begin
       check_all($sformatf("PZL_EXACT_KEY_SEL(%0d)", j), hdr_call("PZL_EXACT_KEY_SEL", j),
@@ -560,6 +562,12 @@ module tb;
     check_package_spec("banked stage registers end", SREG_BANKED_END, 'h800);
     check_all("PZL_DEPENDENCY", hdr("PZL_DEPENDENCY"), SREG_DEPENDENCY, 'h800);
     check_all("PZL_STAGE_STATUS", hdr("PZL_STAGE_STATUS"), SREG_STATUS, 'h804);
+    check_all("PZL_LIVE_WORDS", hdr("PZL_LIVE_WORDS"), LIVE_WORDS, 16);
+    for (int n = 0; n < LIVE_WORDS; n++) begin
+      check_all($sformatf("PZL_LIVE(%0d)", n), hdr_call("PZL_LIVE", n), SREG_LIVE + 4 * n,
+                'h840 + 4 * n);
+    end
+    check_package("LIVE words above the banked end", 64'(SREG_LIVE >= SREG_BANKED_END), 1);
 
     // Control plane, Configuration ring: stage register fields
     check_field("PZL_KEY_SEL_MASK, exact key select", hdr("PZL_KEY_SEL_MASK"), $bits(
@@ -569,7 +577,7 @@ module tb;
     check_field("PZL_TABLE_CTRL_WORD enable field", hdr_call("PZL_TABLE_CTRL_WORD", ALL, 0), $bits(
                 stage_cfg.enable), 'h1);
     check_field("PZL_TABLE_CTRL_WORD kind field", hdr_call("PZL_TABLE_CTRL_WORD", 0, ALL), $bits(
-                stage_cfg.kind), 'h6);
+                stage_cfg.kind), 'hE);
     check_field("PZL_NEXT_TABLE_WORD hit field", hdr_call("PZL_NEXT_TABLE_WORD", ALL, 0), $bits(
                 stage_cfg.hit_next), 'h0F);
     check_field("PZL_NEXT_TABLE_WORD miss field", hdr_call("PZL_NEXT_TABLE_WORD", 0, ALL), $bits(
@@ -600,6 +608,20 @@ module tb;
               64'd1 << TERN_RANGE_CLIPPED_BIT, 'h0001_0000);
     check_spec("PZL_TERN_RANGE_WORD never sets clipped", hdr_call("PZL_TERN_RANGE_WORD", ALL, ALL
                ) & hdr("PZL_TERN_RANGE_CLIPPED"), 0);
+    check_field("PZL_SELECT_WORD desc field", hdr_call("PZL_SELECT_WORD", ALL, 0, 0), $bits(
+                stage_cfg.sel_desc), 'h0000_00FF);
+    check_field("PZL_SELECT_WORD crc field", hdr_call("PZL_SELECT_WORD", 0, ALL, 0), $bits(
+                stage_cfg.sel_crc), 'h0000_0100);
+    check_field("PZL_SELECT_WORD window field", hdr_call("PZL_SELECT_WORD", 0, 0, ALL), $bits(
+                stage_cfg.sel_window), 'h001F_0000);
+    // the packages give LIVE no field beyond its word count
+    check_spec("PZL_LIVE_WORD(0)", hdr_call("PZL_LIVE_WORD", 0), 0);
+    check_spec("PZL_LIVE_WORD(31)", hdr_call("PZL_LIVE_WORD", 31), 0);
+    check_spec("PZL_LIVE_WORD(32)", hdr_call("PZL_LIVE_WORD", 32), 1);
+    check_all("PZL_LIVE_WORD(511)", hdr_call("PZL_LIVE_WORD", 511), LIVE_BITS / 32 - 1, 15);
+    check_spec("PZL_LIVE_BIT(0)", hdr_call("PZL_LIVE_BIT", 0), 'h1);
+    check_spec("PZL_LIVE_BIT(33)", hdr_call("PZL_LIVE_BIT", 33), 'h2);
+    check_spec("PZL_LIVE_BIT(511)", hdr_call("PZL_LIVE_BIT", 511), 'h8000_0000);
     // the packages give STAGE_STATUS no field
     check_spec("PZL_STAGE_STATUS_ACTIVE_BANK", hdr("PZL_STAGE_STATUS_ACTIVE_BANK"), 'h1);
 
@@ -608,6 +630,39 @@ module tb;
     check_all("PZL_MATCH_TERNARY", hdr("PZL_MATCH_TERNARY"), MATCH_TERNARY, 1);
     check_all("PZL_MATCH_EXACT_TERNARY", hdr("PZL_MATCH_EXACT_TERNARY"), MATCH_EXACT_TERNARY, 2);
     check_all("PZL_MATCH_KEYLESS", hdr("PZL_MATCH_KEYLESS"), MATCH_KEYLESS, 3);
+    check_all("PZL_MATCH_SELECT", hdr("PZL_MATCH_SELECT"), MATCH_SELECT, 4);
+
+    // Match-action stages, Selector match
+    check_all("PZL_SEL_WINDOW_MAX", hdr("PZL_SEL_WINDOW_MAX"), SEL_WINDOW_MAX, 18);
+    check_all("PZL_SEL_SIZE_MAX", hdr("PZL_SEL_SIZE_MAX"), SEL_SIZE_MAX, 14);
+    check_field("PZL_SEL_DESC size field", hdr_call("PZL_SEL_DESC", ALL, 0), SEL_SIZE_W,
+                'h000F_0000);
+    check_all("PZL_SEL_DESC size position", hdr_call("PZL_SEL_DESC", ALL, 0), ones(SEL_SIZE_W
+              ) << SEL_DESC_SIZE_LSB, 'h000F_0000);
+    check_field("PZL_SEL_DESC base field", hdr_call("PZL_SEL_DESC", 0, ALL), SEL_IDX_W,
+                'h0000_3FFF);
+    check_all("PZL_SEL_BUCKETS_PER_ROW", hdr("PZL_SEL_BUCKETS_PER_ROW"), SEL_BUCKETS_PER_ROW, 8);
+    check_package_spec("bucket width", SEL_BUCKET_W, 40);
+    check_package_spec("way row width in buckets", EXACT_RAM_W / SEL_BUCKET_W, 8);
+    bucket = '0;
+    bucket.valid = '1;
+    check_all("PZL_SEL_BUCKET valid field", hdr_call("PZL_SEL_BUCKET", ALL, 0, 0, 0), 64'(bucket),
+              64'h80_0000_0000);
+    bucket = '0;
+    bucket.action = '1;
+    check_all("PZL_SEL_BUCKET action field", hdr_call("PZL_SEL_BUCKET", 0, ALL, 0, 0), 64'(bucket),
+              64'h7C_0000_0000);
+    bucket = '0;
+    bucket.ad_addr = '1;
+    check_all("PZL_SEL_BUCKET ad_addr field", hdr_call("PZL_SEL_BUCKET", 0, 0, ALL, 0), 64'(bucket),
+              64'h03_FFC0_0000);
+    bucket = '0;
+    bucket.live_idx = '1;
+    check_all("PZL_SEL_BUCKET live_idx field", hdr_call("PZL_SEL_BUCKET", 0, 0, 0, ALL),
+              64'(bucket), 64'h00_003F_E000);
+    bucket = '0;
+    bucket.reserved = '1;
+    check_position("bucket reserved", 1024'(bucket), 0, 13);
     check_all("PZL_DEP_MATCH", hdr("PZL_DEP_MATCH"), DEP_MATCH, 0);
     check_all("PZL_DEP_ACTION", hdr("PZL_DEP_ACTION"), DEP_ACTION, 1);
     check_all("PZL_DEP_NONE", hdr("PZL_DEP_NONE"), DEP_NONE, 2);
@@ -852,28 +907,28 @@ module tb;
               40'h20);
     vliw_slot = '0;
     vliw_slot.pred_idx = '1;
-    check_all("pzl_vliw_slot pred_idx field", hdr_call("pzl_vliw_slot", 0, 0, 0, ALL), 40'(vliw_slot),
-              40'hC0);
+    check_all("pzl_vliw_slot pred_idx field", hdr_call("pzl_vliw_slot", 0, 0, 0, ALL),
+              40'(vliw_slot), 40'hC0);
     vliw_slot = '0;
     vliw_slot.b_src = b_src_e'('1);
-    check_all("pzl_vliw_slot b_src field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, ALL), 40'(vliw_slot),
-              40'h300);
+    check_all("pzl_vliw_slot b_src field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, ALL),
+              40'(vliw_slot), 40'h300);
     vliw_slot = '0;
     vliw_slot.a_sel = '1;
-    check_all("pzl_vliw_slot a_sel field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, ALL), 40'(vliw_slot),
-              40'h1_FC00);
+    check_all("pzl_vliw_slot a_sel field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, ALL),
+              40'(vliw_slot), 40'h1_FC00);
     vliw_slot = '0;
     vliw_slot.b_field = '1;
-    check_all("pzl_vliw_slot b_field field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, 0, ALL), 40'(vliw_slot),
-              40'h3E_0000);
+    check_all("pzl_vliw_slot b_field field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, 0, ALL),
+              40'(vliw_slot), 40'h3E_0000);
     vliw_slot = '0;
     vliw_slot.imm = '1;
-    check_all("pzl_vliw_slot imm field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, 0, 0, ALL), 40'(vliw_slot),
-              40'h3F_FFC0_0000);
+    check_all("pzl_vliw_slot imm field", hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, 0, 0, ALL),
+              40'(vliw_slot), 40'h3F_FFC0_0000);
     vliw_slot = '1;
     vliw_slot.reserved = '0;
     check_all("pzl_vliw_slot all fields", hdr_call(
-                  "pzl_vliw_slot", ALL, ALL, ALL, ALL, ALL, ALL, ALL, ALL), 40'(vliw_slot),
+              "pzl_vliw_slot", ALL, ALL, ALL, ALL, ALL, ALL, ALL, ALL), 40'(vliw_slot),
               40'h3F_FFFF_FFFF);
     check_spec("pzl_vliw_slot a_sel reaches the largest group", $countones(
                hdr_call("pzl_vliw_slot", 0, 0, 0, 0, 0, ALL)) >= $clog2(96), 1);
