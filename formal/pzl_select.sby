@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 4
-timeout 600
+timeout 120
 
 [engines]
 smtbmc bitwuzla

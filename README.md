@@ -129,10 +129,10 @@ load and the time of each target. The tools it calls are described in
 | Parser entry store | met | met with 2.1 ps; 377,563 cells, 100,172 registers; proved equal | `make synth` |
 | Rest of the ingress top (stages and parser units as black boxes) | met | met with 5.4 ps, from a parser engine's output (a black box, taken to arrive at 0.4 of the period) into the parser's tail register; 1,058,638 cells, 153,729 registers (the same counts as before the pipeline core was added); proved equal | `make synth` (`pzl_top` step) |
 | Rest of the egress top (the same black boxes) | met | met with 0.6 ps on the same path; 1,064,008 cells, 154,637 registers; proved equal | `make synth` (`pzl_egress_top` step) |
-| SALU, meters, counters, ternary block alone | met | met with 20, 1, 24 and 101 ps (the ternary block on its entry write path, with the region mask); each proved equal | `make synth-unit U=...` |
+| SALU, meters, counters, ternary block, selector alone | met | met with 20, 1, 24, 101 and 197 ps (the ternary block on its entry write path, with the region mask; the selector from its window input to its row output, with the port budgets at both ends); each proved equal | `make synth-unit U=...` |
 | Layout of every unit, both corners, routed netlist proved equal | every unit | 14 of 14 units meet every figure, from one clean-clone run (see Layout) | `make pnr` |
 | Gate level | every routed unit passes its bench; one top-level test with a netlist, every control output known after reset | 13 routed units pass their benches and the control unit's reset bench; `top_l2l3` with the netlist of stages 1 to 11 in stage 2 passes with every control output known (see Layout) | `make gate`, `make gate-top` |
-| Formal proofs | every property proved, bounded depth stated | 12 jobs: the AXI4-Lite slave, digest FIFO, digest stream, the admission in its ingress build and, with the egress record, in its egress build (depth 6), ternary encoder, ternary block (4 entries and a free region per bank, depth 6) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
+| Formal proofs | every property proved, bounded depth stated | 13 jobs: the AXI4-Lite slave, digest FIFO, digest stream, the admission in its ingress build and, with the egress record, in its egress build (depth 6), ternary encoder, ternary block (4 entries and a free region per bank, depth 6), selector (full size, liveness vector and way rows free, depth 4) and parser (2 engines, 2 entries, extraction free, depth 20) proved by induction; SALU (4 rows) and counters (4 pairs) bounded at depth 9, meters (2 rows, symbolic token update) and exact match (2 rows per way) at depth 12 | `make formal` |
 | Coverage of `rtl/`, CI list merged | 90 % of lines and of branches, every cover point hit | 2,308 of 2,323 lines (99.4 %) and 598 of 605 branches (98.8 %) over the 71 runs of the CI list in Verilator (all but its checker-bound copy), the egress tests among them, all passing, and 29 of 29 cover points hit; lowest units `mem` branches 94.4 % and `stage` lines 98.9 %; 49 lines and branches excluded by 3 rules of `dv/coverage_exclusions.txt` (elaboration-time functions and one branch whose test is constant true). From the clean-clone two-core CI run of commit 11e1058 | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 108 rows: 99 killed, 8 proved equivalent by eqy (M11, M46, M52, M54, M70, M92, M102, M109), 1 waived (M97, see Known issues), 0 failed, from the two-core CI run of commit 11e1058 | `make mutants` (in `.ci/run`) |
 | Whole CI run (`.ci/run`), 8 cores | 45 minutes (the requirements aim at half an hour) | met: the CI run on eight cores at the landing of commit d8af527 passed in 32 minutes (1,896 s); its split by target is not on record. The CI variants have been shortened since (see the two-core row). Release 1.0 took 35 minutes (2,084 s) on eight cores | `.ci/run` |
