@@ -121,10 +121,10 @@ full, with the RTL it ran on.
 | Parser entry store slack | met | 2.1 ps | `make synth` |
 | Rest of ingress top slack | met | 5.4 ps | `make synth` (`pzl_top` step) |
 | Rest of egress top slack | met | 0.6 ps | `make synth` (`pzl_egress_top` step) |
-| SALU, meters, counters, ternary block slack | met | 20, 1, 24, 101 ps | `make synth-unit U=...` |
+| SALU, meters, counters, ternary block, selector slack | met | 20, 1, 24, 101, 197 ps | `make synth-unit U=...` |
 | Layout, both corners | every unit | 14 of 14 units | `make pnr` |
 | Gate level | units, one top-level test | all pass | `make gate`, `make gate-top` |
-| Formal proofs | every property | 12 of 12 jobs | `make formal` |
+| Formal proofs | every property | 13 of 13 jobs | `make formal` |
 | Line, branch coverage | 90 % | 99.4 %, 98.8 % | `make coverage` |
 | Cover points | every point | 29 of 29 | `make coverage` |
 | Mutants | at most 2 waived | 99 killed, 8 equivalent, 1 waived | `make mutants` |
