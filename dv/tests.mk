@@ -34,6 +34,8 @@ TEST.counter := dv/unit/counter/counter.f tb 1
 TEST.counter_s2 := dv/unit/counter/counter.f tb 2
 TEST.gateway := dv/unit/gateway/gateway.f tb 1
 TEST.gateway_s2 := dv/unit/gateway/gateway.f tb 2
+TEST.select := dv/unit/select/select.f tb 1 +seed=1
+TEST.select_s2 := dv/unit/select/select.f tb 2 +seed=2
 TEST.layout := dv/unit/layout/layout.f tb 1
 
 # top-level tests at their full lengths

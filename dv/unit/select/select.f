@@ -1,0 +1,2 @@
+-f rtl/stage/stage.f
+dv/unit/select/tb.sv
