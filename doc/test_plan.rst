@@ -1176,6 +1176,15 @@ Unit benches
    * - ``gateway``
      - every comparison op, masks, constants and containers, selects above
        223, valid bits, all 16 rows and four outcomes
+   * - ``select``
+     - the selector choice rule over all 16 valid and live combinations of
+       primary and backup crossed with the way-0 row (no usable slot, one at
+       each slot, several, usable slots outside a small group only or below
+       it), group sizes 0 to 2 and 3 to 15, unaligned bases, windows 0, 18
+       and above 18, both CRCs, ``o_row`` in the hash clock, liveness taken
+       from the compare clock while it changes every clock, one index with
+       new rows every clock, descriptor not valid, ``i_look`` low, reset in
+       mid-traffic, and random lookups with shared liveness indices
    * - ``vliw``
      - every operation, width, operand source and predicate
    * - ``deparser``

@@ -339,7 +339,7 @@ module tb;
 
   function automatic void mismatch(string what);
     errors++;
-    if (errors <= MAX_REPORTED) $error("clock %0d: %s", cyc, what);
+    if (errors <= MAX_REPORTED) $display("MISMATCH clock %0d: %s", cyc, what);
   endfunction
 
   // coverage of one checked lookup; the vectors of the clocks around its compare clock
