@@ -397,6 +397,7 @@ module tb;
     hit_bin($sformatf("c%b_%s_%s", combo, cls, pattern));
     hit_bin($sformatf("%s_%s", choice_name(r.choice), cls));
     n_choice[choice_name(r.choice)]++;
+    n_choice[{choice_name(r.choice), "_", cls}]++;
     n_class[cls]++;
     hit_bin($sformatf("size%0d", r.desc[SIZE_LSB+:4]));
     if (r.choice == SEL_FALLBACK && size >= 3) hit_bin($sformatf("fallback%0d_large", r.fallback));
@@ -418,6 +419,10 @@ module tb;
     if (other.choice != r.choice || other.action != r.action) hit_bin("live_later_differs");
   endfunction
 
+  function automatic int tally_of(string choice_text, string cls);
+    return n_choice[{choice_text, "_", cls}];
+  endfunction
+
   function automatic void plan_bins();
     string patterns_large[$];
     string choices[4] = '{"primary", "backup", "fallback", "miss"};
@@ -433,7 +438,10 @@ module tb;
     end
     foreach (choices[k]) begin
       n_choice[choices[k]] = 0;
-      foreach (classes[j]) plan($sformatf("%s_%s", choices[k], classes[j]));
+      foreach (classes[j]) begin
+        plan($sformatf("%s_%s", choices[k], classes[j]));
+        n_choice[$sformatf("%s_%s", choices[k], classes[j])] = 0;
+      end
     end
     foreach (classes[j]) n_class[classes[j]] = 0;
     for (int t = 0; t < SLOTS; t++) begin
@@ -871,6 +879,9 @@ module tb;
   initial begin
     int missing;
     look_t r;
+    string classes[2];
+    string choices[4];
+    int counts[4];
     missing = 0;
     #0;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (seed * 64'h2545_F491_4F6C_DD1D);
@@ -901,6 +912,7 @@ module tb;
     phase_gaps(200);
     phase_same_row(64);
     phase_random(random_lookups / 2);
+    repeat (OUT_LAT - 1) step(directed(int'(rand_below(16)), 4'b1100, PAT_NONE, 0, "in flight"));
     phase_reset(2);
     phase_random(random_lookups - random_lookups / 2);
     phase_drain();
@@ -916,6 +928,13 @@ module tb;
              seed, n_look, n_class["small"], n_class["large"], n_idle, n_invalid);
     $display("choices: %0d primary, %0d backup, %0d fallback, %0d miss", n_choice["primary"],
              n_choice["backup"], n_choice["fallback"], n_choice["miss"]);
+    classes = '{"small", "large"};
+    choices = '{"primary", "backup", "fallback", "miss"};
+    foreach (classes[j]) begin
+      foreach (counts[k]) counts[k] = tally_of(choices[k], classes[j]);
+      $display("  %s groups: %0d primary, %0d backup, %0d fallback, %0d miss", classes[j],
+               counts[0], counts[1], counts[2], counts[3]);
+    end
     $display("%0d result checks, %0d row checks, %0d mismatches, %0d of %0d bins hit", checks,
              row_checks, errors, cover_bins.size() - missing, cover_bins.size());
     if (errors != 0 || missing != 0 || checks == 0 || row_checks == 0) begin
