@@ -292,7 +292,7 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit),$(call pnr_module,$(
 GATE_TESTS := pzl_csr:csr pzl_ingress:ingress pzl_gateway:gateway pzl_meter:meter \
   pzl_salu:salu pzl_exact:exact pzl_counter:counter pzl_parser_config:parser pzl_deparser:deparser \
   pzl_vliw:vliw pzl_digest:digest pzl_parser_engine:parser pzl_ternary:ternary \
-  pzl_ingress_egress:ingress_egress
+  pzl_ingress_egress:ingress_egress pzl_select:select
 GATE_UNITS := $(foreach t,$(GATE_TESTS),$(firstword $(subst :, ,$(t))))
 gate_test = $(lastword $(subst :, ,$(filter $(1):%,$(GATE_TESTS))))
 # a unit laid out at reduced sizes or another direction runs its bench at the same settings

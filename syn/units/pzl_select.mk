@@ -1,0 +1,1 @@
+export DESIGN_NAME = pzl_select
