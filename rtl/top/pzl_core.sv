@@ -2,8 +2,7 @@ module pzl_core
   import pzl_pkg::*;
   import pzl_phv_pkg::*;
 #(
-    parameter direction_e        DIRECTION = DIR_INGRESS,
-    parameter logic       [31:0] ID        = pzl_cfg_pkg::ID_VALUE
+    parameter direction_e DIRECTION = DIR_INGRESS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -53,6 +52,9 @@ module pzl_core
 
     output logic o_irq
 );
+
+  localparam logic [31:0] ID = (DIRECTION == DIR_EGRESS) ? pzl_cfg_pkg::ID_EGRESS_VALUE :
+      pzl_cfg_pkg::ID_VALUE;
 
   // control plane signals
   logic                      enable;

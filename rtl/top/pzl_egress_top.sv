@@ -69,8 +69,7 @@ module pzl_egress_top
   end
 
   pzl_core #(
-      .DIRECTION(DIR_EGRESS),
-      .ID       (pzl_cfg_pkg::ID_EGRESS_VALUE)
+      .DIRECTION(DIR_EGRESS)
   ) u_core (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

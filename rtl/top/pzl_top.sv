@@ -50,8 +50,7 @@ module pzl_top
 );
 
   pzl_core #(
-      .DIRECTION(DIR_INGRESS),
-      .ID       (pzl_cfg_pkg::ID_VALUE)
+      .DIRECTION(DIR_INGRESS)
   ) u_core (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

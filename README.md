@@ -28,7 +28,8 @@ target is ASAP7.
 
 Both blocks are the one pipeline core, `pzl_core`, around the same units. Only
 the admission, which writes the intrinsic containers, and the value of `ID`
-differ between them.
+differ between them, and the core derives both from its one direction
+parameter.
 
 The specification is `doc/interface.rst`, the review record
 `doc/design_review.rst`, the test plan `doc/test_plan.rst`, and the C register
@@ -455,12 +456,10 @@ Weaknesses and limits:
   records as an in-order subsequence, one wrong record makes every later
   record report as a mismatch. Only `top_digest_head` checks that the bytes
   above `tkeep` on a record's last beat are zero.
-- The pipeline core takes the direction and the control unit's `ID` as two
-  parameters that the two tops set in agreement; nothing checks that they
-  agree. The TM's kind of copy travels as a bare two-bit field in
-  `tm_deq_t` and at the egress header port rather than as the package's
-  enumeration, and in the admission unit a few `_W` names (`TS_LO_W` and
-  others) give a container's index among the 32-bit containers, not a width.
+- The TM's kind of copy travels as a bare two-bit field in `tm_deq_t` and at
+  the egress header port rather than as the package's enumeration, and in
+  the admission unit a few `_W` names (`TS_LO_W` and others) give a
+  container's index among the 32-bit containers, not a width.
 
 Behaviour that the specification states and a user may not expect:
 - A stage disabled in a packet's bank does not evaluate its gateway, so a
