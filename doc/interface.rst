@@ -2259,8 +2259,9 @@ ingress block. The others are:
    * - ``i_hdr_copy``
      - in
      - 2
-     - kind of copy: 0 original, 1 multicast copy, 2 ingress mirror copy;
-       3 is not sent by the TM and is carried as received
+     - kind of copy (``copy_kind_e``): 0 original, 1 multicast copy, 2
+       ingress mirror copy; 3 is not sent by the TM and is carried as
+       received
    * - ``i_hdr_rid``
      - in
      - 16

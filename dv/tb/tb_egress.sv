@@ -79,7 +79,7 @@ module tb;
       .i_hdr_timestamp    (hdr_timestamp),
       .i_hdr_meta         (hdr_meta),
       .i_hdr_queue        (hdr_queue),
-      .i_hdr_copy         (hdr_copy),
+      .i_hdr_copy         (copy_kind_e'(hdr_copy)),
       .i_hdr_rid          (hdr_rid),
       .i_hdr_enq_depth    (hdr_enq_depth),
       .i_hdr_deq_depth    (hdr_deq_depth),

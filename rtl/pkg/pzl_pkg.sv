@@ -181,7 +181,7 @@ package pzl_pkg;
   typedef struct packed {
     tm_meta_t            meta;
     logic [QUEUE_W-1:0]  queue_id;
-    logic [1:0]          copy;
+    copy_kind_e          copy;
     logic [RID_W-1:0]    rid;
     logic [QDEPTH_W-1:0] enq_depth;
     logic [QDEPTH_W-1:0] deq_depth;

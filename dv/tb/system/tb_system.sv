@@ -134,7 +134,7 @@ module tb;
       .i_hdr_timestamp    (deq_timestamp),
       .i_hdr_meta         (deq_meta),
       .i_hdr_queue        (deq_queue),
-      .i_hdr_copy         (deq_copy),
+      .i_hdr_copy         (copy_kind_e'(deq_copy)),
       .i_hdr_rid          (deq_rid),
       .i_hdr_enq_depth    (deq_enq_depth),
       .i_hdr_deq_depth    (deq_deq_depth),

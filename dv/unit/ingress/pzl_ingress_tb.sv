@@ -246,7 +246,7 @@ module pzl_ingress_tb
     end
     hdr_deq.meta = tm_meta_t'(hdr_word);
     hdr_deq.queue_id = QUEUE_W'($urandom());
-    hdr_deq.copy = ($urandom_range(0, 19) == 0) ? 2'd3 : 2'($urandom_range(0, 2));
+    hdr_deq.copy = copy_kind_e'(($urandom_range(0, 19) == 0) ? 2'd3 : 2'($urandom_range(0, 2)));
     hdr_deq.rid = (hdr_deq.copy == COPY_MCAST) ? RID_W'($urandom()) : '0;
     hdr_deq.enq_depth = QDEPTH_W'($urandom());
     hdr_deq.deq_depth = QDEPTH_W'($urandom());

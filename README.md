@@ -456,9 +456,7 @@ Weaknesses and limits:
   records as an in-order subsequence, one wrong record makes every later
   record report as a mismatch. Only `top_digest_head` checks that the bytes
   above `tkeep` on a record's last beat are zero.
-- The TM's kind of copy travels as a bare two-bit field in `tm_deq_t` and at
-  the egress header port rather than as the package's enumeration, and in
-  the admission unit a few `_W` names (`TS_LO_W` and others) give a
+- In the admission unit a few `_W` names (`TS_LO_W` and others) give a
   container's index among the 32-bit containers, not a width.
 
 Behaviour that the specification states and a user may not expect:
