@@ -41,28 +41,28 @@ module pzl_ingress
   localparam logic [CREDIT_W-1:0] CREDIT_MAX = '1;
   localparam int unsigned MTIME_HALF_BIT = TS_W - 1;
 
-  // intrinsic containers within their groups
-  localparam int unsigned TS_LO_W = 32'(C_TS_LO) - W_BASE;
-  localparam int unsigned TS_HI_H = 32'(C_TS_HI) - H_BASE;
-  localparam int unsigned MTIME_LO_W = 32'(C_MTIME_LO) - W_BASE;
-  localparam int unsigned MTIME_HI_H = 32'(C_MTIME_HI) - H_BASE;
-  localparam int unsigned IN_PORT_H = 32'(C_IN_PORT) - H_BASE;
-  localparam int unsigned PKT_LEN_H = 32'(C_PKT_LEN) - H_BASE;
-  localparam int unsigned BYTE_COUNT_H = 32'(C_BYTE_COUNT) - H_BASE;
-  localparam int unsigned EGRESS_PORT_H = 32'(C_EGRESS_PORT) - H_BASE;
-  localparam int unsigned MIRROR_H = 32'(C_MIRROR) - H_BASE;
-  localparam int unsigned MCAST_H = 32'(C_MCAST) - H_BASE;
-  localparam int unsigned QUEUE_B = 32'(C_QUEUE) - B_BASE;
-  localparam int unsigned COLOR_B = 32'(C_COLOR) - B_BASE;
-  localparam int unsigned ARRIVAL_LO_W = 32'(C_ARRIVAL_LO) - W_BASE;
-  localparam int unsigned ARRIVAL_HI_H = 32'(C_ARRIVAL_HI) - H_BASE;
-  localparam int unsigned ENQ_TS_LO_W = 32'(C_ENQ_TS_LO) - W_BASE;
-  localparam int unsigned ENQ_TS_HI_H = 32'(C_ENQ_TS_HI) - H_BASE;
-  localparam int unsigned ENQ_DEPTH_H = 32'(C_ENQ_DEPTH) - H_BASE;
-  localparam int unsigned DEQ_DEPTH_H = 32'(C_DEQ_DEPTH) - H_BASE;
-  localparam int unsigned RID_H = 32'(C_RID) - H_BASE;
-  localparam int unsigned COPY_B = 32'(C_COPY) - B_BASE;
-  localparam int unsigned IN_PARSE_ERR_B = 32'(C_IN_PARSE_ERR) - B_BASE;
+  // intrinsic container indices within their groups
+  localparam int unsigned TS_LO_IDX = 32'(C_TS_LO) - W_BASE;
+  localparam int unsigned TS_HI_IDX = 32'(C_TS_HI) - H_BASE;
+  localparam int unsigned MTIME_LO_IDX = 32'(C_MTIME_LO) - W_BASE;
+  localparam int unsigned MTIME_HI_IDX = 32'(C_MTIME_HI) - H_BASE;
+  localparam int unsigned IN_PORT_IDX = 32'(C_IN_PORT) - H_BASE;
+  localparam int unsigned PKT_LEN_IDX = 32'(C_PKT_LEN) - H_BASE;
+  localparam int unsigned BYTE_COUNT_IDX = 32'(C_BYTE_COUNT) - H_BASE;
+  localparam int unsigned EGRESS_PORT_IDX = 32'(C_EGRESS_PORT) - H_BASE;
+  localparam int unsigned MIRROR_IDX = 32'(C_MIRROR) - H_BASE;
+  localparam int unsigned MCAST_IDX = 32'(C_MCAST) - H_BASE;
+  localparam int unsigned QUEUE_IDX = 32'(C_QUEUE) - B_BASE;
+  localparam int unsigned COLOR_IDX = 32'(C_COLOR) - B_BASE;
+  localparam int unsigned ARRIVAL_LO_IDX = 32'(C_ARRIVAL_LO) - W_BASE;
+  localparam int unsigned ARRIVAL_HI_IDX = 32'(C_ARRIVAL_HI) - H_BASE;
+  localparam int unsigned ENQ_TS_LO_IDX = 32'(C_ENQ_TS_LO) - W_BASE;
+  localparam int unsigned ENQ_TS_HI_IDX = 32'(C_ENQ_TS_HI) - H_BASE;
+  localparam int unsigned ENQ_DEPTH_IDX = 32'(C_ENQ_DEPTH) - H_BASE;
+  localparam int unsigned DEQ_DEPTH_IDX = 32'(C_DEQ_DEPTH) - H_BASE;
+  localparam int unsigned RID_IDX = 32'(C_RID) - H_BASE;
+  localparam int unsigned COPY_IDX = 32'(C_COPY) - B_BASE;
+  localparam int unsigned IN_PARSE_ERR_IDX = 32'(C_IN_PARSE_ERR) - B_BASE;
 
   // admission
   logic                       hdr_ready_r;
@@ -247,12 +247,12 @@ module pzl_ingress
   // containers that both directions write
   always_comb begin
     common_phv = '0;
-    common_phv.data.w[TS_LO_W] = s1_timestamp_r[31:0];
-    common_phv.data.h[TS_HI_H] = s1_timestamp_r[TS_W-1:32];
-    common_phv.data.w[MTIME_LO_W] = mtime_nxt[31:0];
-    common_phv.data.h[MTIME_HI_H] = mtime_nxt[TS_W-1:32];
-    common_phv.data.h[PKT_LEN_H] = 16'(s1_pkt_len_r);
-    common_phv.data.h[BYTE_COUNT_H] = 16'(s1_byte_count_r);
+    common_phv.data.w[TS_LO_IDX] = s1_timestamp_r[31:0];
+    common_phv.data.h[TS_HI_IDX] = s1_timestamp_r[TS_W-1:32];
+    common_phv.data.w[MTIME_LO_IDX] = mtime_nxt[31:0];
+    common_phv.data.h[MTIME_HI_IDX] = mtime_nxt[TS_W-1:32];
+    common_phv.data.h[PKT_LEN_IDX] = 16'(s1_pkt_len_r);
+    common_phv.data.h[BYTE_COUNT_IDX] = 16'(s1_byte_count_r);
     common_phv.valid[C_TS_LO] = 1'b1;
     common_phv.valid[C_TS_HI] = 1'b1;
     common_phv.valid[C_MTIME_LO] = 1'b1;
@@ -272,22 +272,22 @@ module pzl_ingress
     // the header port carries the copy's egress port, the word its ingress port
     always_comb begin
       intrinsic_phv = common_phv;
-      intrinsic_phv.data.h[IN_PORT_H] = 16'(s1_deq_r.meta.in_port);
-      intrinsic_phv.data.h[EGRESS_PORT_H] = 16'(s1_port_r);
-      intrinsic_phv.data.h[MIRROR_H] = s1_deq_r.meta.mirror;
-      intrinsic_phv.data.h[MCAST_H] = s1_deq_r.meta.mcast;
-      intrinsic_phv.data.b[QUEUE_B] = s1_deq_r.queue_id;
-      intrinsic_phv.data.b[COLOR_B] = s1_deq_r.meta.color;
+      intrinsic_phv.data.h[IN_PORT_IDX] = 16'(s1_deq_r.meta.in_port);
+      intrinsic_phv.data.h[EGRESS_PORT_IDX] = 16'(s1_port_r);
+      intrinsic_phv.data.h[MIRROR_IDX] = s1_deq_r.meta.mirror;
+      intrinsic_phv.data.h[MCAST_IDX] = s1_deq_r.meta.mcast;
+      intrinsic_phv.data.b[QUEUE_IDX] = s1_deq_r.queue_id;
+      intrinsic_phv.data.b[COLOR_IDX] = s1_deq_r.meta.color;
       intrinsic_phv.data.w[USER_META_FIRST_W+:NUM_USER_META] = s1_deq_r.meta.user;
-      intrinsic_phv.data.w[ARRIVAL_LO_W] = s1_deq_r.meta.timestamp[31:0];
-      intrinsic_phv.data.h[ARRIVAL_HI_H] = s1_deq_r.meta.timestamp[TS_W-1:32];
-      intrinsic_phv.data.w[ENQ_TS_LO_W] = s1_deq_r.enq_timestamp[31:0];
-      intrinsic_phv.data.h[ENQ_TS_HI_H] = s1_deq_r.enq_timestamp[TS_W-1:32];
-      intrinsic_phv.data.h[ENQ_DEPTH_H] = s1_deq_r.enq_depth;
-      intrinsic_phv.data.h[DEQ_DEPTH_H] = s1_deq_r.deq_depth;
-      intrinsic_phv.data.h[RID_H] = s1_deq_r.rid;
-      intrinsic_phv.data.b[COPY_B] = 8'(s1_deq_r.copy);
-      intrinsic_phv.data.b[IN_PARSE_ERR_B] = s1_deq_r.meta.parse_err;
+      intrinsic_phv.data.w[ARRIVAL_LO_IDX] = s1_deq_r.meta.timestamp[31:0];
+      intrinsic_phv.data.h[ARRIVAL_HI_IDX] = s1_deq_r.meta.timestamp[TS_W-1:32];
+      intrinsic_phv.data.w[ENQ_TS_LO_IDX] = s1_deq_r.enq_timestamp[31:0];
+      intrinsic_phv.data.h[ENQ_TS_HI_IDX] = s1_deq_r.enq_timestamp[TS_W-1:32];
+      intrinsic_phv.data.h[ENQ_DEPTH_IDX] = s1_deq_r.enq_depth;
+      intrinsic_phv.data.h[DEQ_DEPTH_IDX] = s1_deq_r.deq_depth;
+      intrinsic_phv.data.h[RID_IDX] = s1_deq_r.rid;
+      intrinsic_phv.data.b[COPY_IDX] = 8'(s1_deq_r.copy);
+      intrinsic_phv.data.b[IN_PARSE_ERR_IDX] = s1_deq_r.meta.parse_err;
       intrinsic_phv.valid[C_EGRESS_PORT] = 1'b1;
       intrinsic_phv.valid[C_MIRROR] = 1'b1;
       intrinsic_phv.valid[C_MCAST] = 1'b1;
@@ -313,7 +313,7 @@ module pzl_ingress
 
     always_comb begin
       intrinsic_phv = common_phv;
-      intrinsic_phv.data.h[IN_PORT_H] = 16'(s1_port_r);
+      intrinsic_phv.data.h[IN_PORT_IDX] = 16'(s1_port_r);
     end
   end
 
@@ -432,8 +432,8 @@ module pzl_ingress
   else $error("pzl_ingress: control request changed before it was taken");
 
   if (DIRECTION == DIR_EGRESS) begin : g_egress_checks
-    localparam int unsigned FLAGS_B = 32'(C_FLAGS) - B_BASE;
-    localparam int unsigned DIGEST_TYPE_B = 32'(C_DIGEST_TYPE) - B_BASE;
+    localparam int unsigned FLAGS_IDX = 32'(C_FLAGS) - B_BASE;
+    localparam int unsigned DIGEST_TYPE_IDX = 32'(C_DIGEST_TYPE) - B_BASE;
 
     // fields as sampled with the header of the slot now leaving
     tm_deq_t   [INGRESS_LAT-1:0]             deq_pipe;
@@ -456,32 +456,32 @@ module pzl_ingress
     a_egress_tm_fields :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_parser_in.slot.kind == SLOT_PKT |->
-        out_data.h[EGRESS_PORT_H] == 16'(sent_port) &&
-        out_data.b[QUEUE_B] == sent_deq.queue_id &&
-        out_data.b[COPY_B] == 8'(sent_deq.copy) &&
-        out_data.h[RID_H] == sent_deq.rid &&
-        out_data.h[ENQ_DEPTH_H] == sent_deq.enq_depth &&
-        out_data.h[DEQ_DEPTH_H] == sent_deq.deq_depth &&
-        {out_data.h[ENQ_TS_HI_H], out_data.w[ENQ_TS_LO_W]} == sent_deq.enq_timestamp)
+        out_data.h[EGRESS_PORT_IDX] == 16'(sent_port) &&
+        out_data.b[QUEUE_IDX] == sent_deq.queue_id &&
+        out_data.b[COPY_IDX] == 8'(sent_deq.copy) &&
+        out_data.h[RID_IDX] == sent_deq.rid &&
+        out_data.h[ENQ_DEPTH_IDX] == sent_deq.enq_depth &&
+        out_data.h[DEQ_DEPTH_IDX] == sent_deq.deq_depth &&
+        {out_data.h[ENQ_TS_HI_IDX], out_data.w[ENQ_TS_LO_IDX]} == sent_deq.enq_timestamp)
     else $error("pzl_ingress: egress container differs from the TM field sampled with the header");
 
     a_egress_word_fields :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_parser_in.slot.kind == SLOT_PKT |->
-        out_data.h[IN_PORT_H] == 16'(sent_deq.meta.in_port) &&
-        out_data.h[MIRROR_H] == sent_deq.meta.mirror &&
-        out_data.h[MCAST_H] == sent_deq.meta.mcast &&
-        out_data.b[COLOR_B] == sent_deq.meta.color &&
-        out_data.b[IN_PARSE_ERR_B] == sent_deq.meta.parse_err &&
+        out_data.h[IN_PORT_IDX] == 16'(sent_deq.meta.in_port) &&
+        out_data.h[MIRROR_IDX] == sent_deq.meta.mirror &&
+        out_data.h[MCAST_IDX] == sent_deq.meta.mcast &&
+        out_data.b[COLOR_IDX] == sent_deq.meta.color &&
+        out_data.b[IN_PARSE_ERR_IDX] == sent_deq.meta.parse_err &&
         out_data.w[USER_META_FIRST_W+:NUM_USER_META] == sent_deq.meta.user &&
-        {out_data.h[ARRIVAL_HI_H], out_data.w[ARRIVAL_LO_W]} == sent_deq.meta.timestamp)
+        {out_data.h[ARRIVAL_HI_IDX], out_data.w[ARRIVAL_LO_IDX]} == sent_deq.meta.timestamp)
     else
       $error("pzl_ingress: egress container differs from the ingress word sampled with the header");
 
     a_egress_program_fields_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_parser_in.slot.kind == SLOT_PKT |->
-        out_data.b[FLAGS_B] == '0 && out_data.b[DIGEST_TYPE_B] == '0)
+        out_data.b[FLAGS_IDX] == '0 && out_data.b[DIGEST_TYPE_IDX] == '0)
     else $error("pzl_ingress: egress drop or digest container not zero on entry");
 
     // a bad header included

@@ -456,8 +456,9 @@ Weaknesses and limits:
   records as an in-order subsequence, one wrong record makes every later
   record report as a mismatch. Only `top_digest_head` checks that the bytes
   above `tkeep` on a record's last beat are zero.
-- In the admission unit a few `_W` names (`TS_LO_W` and others) give a
-  container's index among the 32-bit containers, not a width.
+- `USER_META_FIRST_W` of the PHV package and `MTIME_LO_W` of the stage's
+  action unit give a container's index among the 32-bit containers, not a
+  width.
 
 Behaviour that the specification states and a user may not expect:
 - A stage disabled in a packet's bank does not evaluate its gateway, so a
