@@ -531,8 +531,8 @@ are unchanged. Their checker-bound copies were not run again.
    * - Test
      - What it checks
    * - ``top_egress``
-     - one program over all 12 stages in deep mode, every stage
-       match-dependent. Every egress intrinsic container and both parser
+     - one program over all 12 stages, every stage match-dependent, run
+       first in shallow and then in deep mode. Every egress intrinsic container and both parser
        containers are emitted behind each header. Gateway ``VALID``
        comparisons over all of them let each stage run only when its four
        containers are valid, and each stage that runs writes a flag into the
@@ -543,12 +543,16 @@ are unchanged. Their checker-bound copies were not run again.
        ``drop``. Meters in stage 2 (color-blind) and stage 6 (color-aware)
        run on the meter time, and one dequeue time in ten steps back. First
        800 headers with source gaps, of which 5 % are bad headers and 10 % carry
-       1 to 10 VLAN tags, then 20,000 back-to-back headers with both SALUs of
-       every stage on one index. Besides the model, every transmitted packet
+       1 to 10 VLAN tags, the first 400 in shallow mode (where a parse of more
+       than 8 transitions ends with ``DEPTH``) and the rest in deep mode, then
+       20,000 back-to-back headers in deep mode with both SALUs of every stage
+       on one index. The mode changes with the block disabled and idle. Besides the model, every transmitted packet
        is checked against its own stimulus: each intrinsic byte, the meter
        time as the running maximum, ``drop``, the copy's treatment and the
-       metadata fields. Zero stalls and bubbles, a latency of 156 clocks on
-       every packet (the formula for this program, limit 160), ``ID`` and the
+       metadata fields. Zero stalls and bubbles, a latency on every packet
+       equal to the model's formula for the mode (136 clocks in shallow and
+       156 in deep mode, limit 160), each printed as its lowest and highest
+       value, ``ID`` and the
        stateful rows against the model at the end. ``+egr_selftest`` corrupts
        one expectation, and the run must then fail
    * - ``top_egress_reset``, ``top_egress_reset_2state``

@@ -102,6 +102,12 @@ module pzl_tb_sb
     lat_ref  = -1;
   endfunction
 
+  // lowest and highest latency from here on
+  function automatic void clear_latency();
+    lat_min = 1 << 30;
+    lat_max = -1;
+  endfunction
+
   function automatic void report(string msg);
     if (mismatches + unexpected + dig_mismatches + lat_bad + order_errors <= report_limit)
       $error("%s", msg);

@@ -95,7 +95,8 @@ localparam int unsigned EgrMirrorRow = 9;
 localparam int unsigned EgrParsedBytes = 42;
 localparam bit [7:0] EgrCopyTagValue[4] = '{8'h4F, 8'h4D, 8'h52, 8'h3F};
 
-// worst program: deep parse and every stage match-dependent
+// every stage match-dependent, in shallow and in deep mode
+localparam int unsigned EgrLatencyShallow = 2 + 18 + 9 + 11 * 9 + 8;
 localparam int unsigned EgrLatency = 2 + 38 + 9 + 11 * 9 + 8;
 
 typedef struct {
@@ -324,11 +325,33 @@ task automatic egr_load();
 
   tb.u_drv.wait_cmd_idle();
   tb.u_drv.wait_idle();
-  tb.u_drv.set_ctrl(1'b0, 1'b1, 4'd0);
-  tb.u_drv.set_ctrl(1'b1, 1'b1, 4'd0);
-  expect_that(tb.u_sb.model.program_latency() == EgrLatency, $sformatf(
-              "model latency %0d, formula %0d", tb.u_sb.model.program_latency(), EgrLatency));
-  tb.u_sb.new_program(EgrLatency);
+endtask
+
+// The parse mode changes only while the block is idle, so the block is disabled and drained
+// first. Each packet's latency is then checked against the model's.
+task automatic egr_mode(input bit deep, input int unsigned formula);
+  /*verilator no_inline_task*/
+  tb.u_drv.set_ctrl(1'b0, tb.u_sb.model.deep_mode(), 4'd0);
+  tb.u_drv.wait_cmd_idle();
+  tb.u_drv.wait_idle();
+  tb.u_drv.set_ctrl(1'b0, deep, 4'd0);
+  tb.u_drv.set_ctrl(1'b1, deep, 4'd0);
+  expect_that(tb.u_sb.model.program_latency() == formula, $sformatf(
+              "model latency %0d, formula %0d", tb.u_sb.model.program_latency(), formula));
+  tb.u_sb.new_program(tb.u_sb.model.program_latency());
+  tb.u_sb.clear_latency();
+endtask
+
+// every kind of copy, deep parses, bad headers and drops
+task automatic egr_mixed(input int unsigned count);
+  /*verilator no_inline_task*/
+  for (int i = 0; i < count; i++) begin
+    int unsigned vlans;
+    bit          bad;
+    vlans = ($urandom_range(9, 0) == 0) ? $urandom_range(10, 1) : 0;
+    bad   = $urandom_range(19, 0) == 0;
+    egr_send(egr_header(egr_pick_copy(), vlans, bad), vlans, bad);
+  end
 endtask
 
 // an egress header: the packet as queued, the ingress word and the TM's fields
@@ -544,6 +567,8 @@ task automatic test_egress();
   /*verilator no_inline_task*/
   int unsigned        packets = 20000;
   int unsigned        mixed = 800;
+  int                 shallow_min;
+  int                 shallow_max;
   longint             clocks;
   longint             out_span;
   longint             out_gaps;
@@ -560,15 +585,22 @@ task automatic test_egress();
   egr_load();
   egr_watch = 1'b1;
 
-  // every kind of copy, deep parses, bad headers and drops, with gaps and few credits
+  // half of the mixed traffic in shallow mode, where a parse of more than 8 transitions ends
+  // with DEPTH, with gaps and few credits
+  egr_mode(1'b0, EgrLatencyShallow);
   tb.u_src.gap_pct = 20;
-  for (int i = 0; i < mixed; i++) begin
-    int unsigned vlans;
-    bit          bad;
-    vlans = ($urandom_range(9, 0) == 0) ? $urandom_range(10, 1) : 0;
-    bad   = $urandom_range(19, 0) == 0;
-    egr_send(egr_header(egr_pick_copy(), vlans, bad), vlans, bad);
-  end
+  egr_mixed(mixed / 2);
+  drain();
+  shallow_min = tb.u_sb.lat_min;
+  shallow_max = tb.u_sb.lat_max;
+  $display("test: egress shallow program latency %0d..%0d clocks, formula %0d, limit 160",
+           shallow_min, shallow_max, EgrLatencyShallow);
+  expect_that(shallow_min == EgrLatencyShallow && shallow_max == EgrLatencyShallow,
+              "shallow latency");
+
+  // the rest in deep mode
+  egr_mode(1'b1, EgrLatency);
+  egr_mixed(mixed - mixed / 2);
   drain();
   $display(
       "test: egress copies original %0d mcast %0d mirror %0d kind 3 %0d, drops %0d, bad headers %0d, meter time held %0d times",
@@ -597,8 +629,8 @@ task automatic test_egress();
       "test: egress_throughput packets %0d clocks %0d stalls %0d bubbles %0d, TX outputs %0d over %0d clocks, %0d bubbles, latency %0d..%0d",
       u_sprog.measure_accepts, clocks, u_sprog.measure_stalls, u_sprog.measure_bubbles,
       tb.u_tm.out_count, out_span, out_gaps, tb.u_sb.lat_min, tb.u_sb.lat_max);
-  $display("test: egress program latency %0d..%0d clocks, formula %0d, limit 160", tb.u_sb.lat_min,
-           tb.u_sb.lat_max, EgrLatency);
+  $display("test: egress deep program latency %0d..%0d clocks, formula %0d, limit 160",
+           tb.u_sb.lat_min, tb.u_sb.lat_max, EgrLatency);
   expect_that(u_sprog.measure_accepts == packets, $sformatf(
               "%0d headers accepted, %0d sent", u_sprog.measure_accepts, packets));
   expect_that(u_sprog.measure_stalls == 0, $sformatf(
@@ -608,7 +640,7 @@ task automatic test_egress();
   expect_that(tb.u_tm.out_count == packets && out_gaps == 0, $sformatf(
               "%0d transmit outputs with %0d bubbles", tb.u_tm.out_count, out_gaps));
   expect_that(tb.u_sb.lat_min == EgrLatency && tb.u_sb.lat_max == EgrLatency && EgrLatency <= 160,
-              "latency");
+              "deep latency");
 
   // every SALU moved its cell away from the starting value
   for (int k = 0; k < NUM_STAGES; k++) begin

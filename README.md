@@ -348,9 +348,9 @@ Checks that are partial:
 - `top_egress` checks the stateful ALU outputs and meter colours of the
   egress only against the reference model (its second monitor, which uses no
   model, checks the intrinsic bytes, the meter time, `drop`, the copy
-  handling and the metadata fields). Its targets are measured in deep mode,
-  so the egress latency in shallow mode (136) is not measured, and in its
-  mixed phase the transmit side never runs out of credits.
+  handling and the metadata fields). Its throughput target is measured in
+  deep mode only, and in its mixed phase the transmit side never runs out of
+  credits.
 - `top_system` loads a ternary and an exact table in each block and changes
   table entries under traffic, about one change in 15 packets, six or seven
   in its CI run; that each kind of change happens at least once rests on its
