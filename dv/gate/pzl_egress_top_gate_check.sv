@@ -14,7 +14,7 @@ module pzl_egress_top_gate_check
     input logic i_irq
 );
 
-  localparam int unsigned ReportLimit = 10;
+  localparam int unsigned REPORT_LIMIT = 10;
 
   // data outputs count only under their valid, so they are left out
   logic [8:0] control;
@@ -46,7 +46,7 @@ module pzl_egress_top_gate_check
       checked++;
       if ($isunknown(control)) begin
         unknown++;
-        if (unknown <= ReportLimit) begin
+        if (unknown <= REPORT_LIMIT) begin
           tb_error($sformatf(
                    "gate: control output unknown at %0t: hdr_ready %b tx_valid %b awready %b wready %b bvalid %b arready %b rvalid %b tvalid %b irq %b",
                    $time,

@@ -55,7 +55,7 @@ module pzl_tb_sb
   int          lat_max = -1;
   longint      lat_checked = 0;
   longint      lat_bad = 0;
-  localparam int unsigned LatencyLimit = 160;
+  localparam int unsigned LATENCY_LIMIT = 160;
 
   bit          in_reset = 1'b0;
   int unsigned report_limit = 20;
@@ -367,7 +367,7 @@ module pzl_tb_sb
         if (latency < lat_min) lat_min = latency;
         if (latency > lat_max) lat_max = latency;
         if (lat_ref < 0) lat_ref = latency;
-        if (latency != lat_ref || latency > LatencyLimit || (lat_spec >= 0 && latency != lat_spec))
+        if (latency != lat_ref || latency > LATENCY_LIMIT || (lat_spec >= 0 && latency != lat_spec))
         begin
           lat_bad++;
           report($sformatf(

@@ -3,7 +3,7 @@ module tb;
   import pzl_pkg::*;
   import pzl_tb_pkg::*;
 
-  localparam real ClockPeriod = 2.778;
+  localparam real CLOCK_PERIOD = 2.778;
   localparam direction_e DIRECTION = DIR_EGRESS;
 
   logic                     clk;
@@ -60,7 +60,7 @@ module tb;
 
   // clock and cycle count
   initial clk = 1'b0;
-  always #(ClockPeriod / 2.0) clk = ~clk;
+  always #(CLOCK_PERIOD / 2.0) clk = ~clk;
 
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;

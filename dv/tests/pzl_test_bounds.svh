@@ -59,10 +59,10 @@ task automatic bd_access(input logic [19:0] addr);
   read_okay  = tb.u_sb.model.reg_okay(addr, 1'b0);
   write_okay = tb.u_sb.model.reg_okay(addr, 1'b1);
   tb.u_axil.read(addr, data, resp);
-  expect_that(resp == (read_okay ? 2'b00 : RespSlverr), $sformatf(
+  expect_that(resp == (read_okay ? 2'b00 : RESP_SLVERR), $sformatf(
               "read %05h answered %0d", addr, resp));
   if (!read_okay) tb.u_sb.model.raise_error(ESRC_BAD_ACCESS);
-  tb.u_drv.wr_expect(addr, $urandom, 4'hF, write_okay ? 2'b00 : RespSlverr);
+  tb.u_drv.wr_expect(addr, $urandom, 4'hF, write_okay ? 2'b00 : RESP_SLVERR);
   if (!write_okay) tb.u_sb.model.raise_error(ESRC_BAD_ACCESS);
   if (read_okay && tb.u_sb.model.reg_predictable(addr)) tb.u_drv.rd_model(addr);
 endtask

@@ -1,9 +1,9 @@
 // two rows of one stage 1 RAM, cleared back to back under deep traffic
-localparam int unsigned ClStage = 1;
-localparam int unsigned ClRounds = 12;
-localparam int unsigned ClMaxRounds = 32;
-localparam int unsigned ClCalibration = 60;
-localparam int unsigned ClMinBoth = 2;
+localparam int unsigned CL_STAGE = 1;
+localparam int unsigned CL_ROUNDS = 12;
+localparam int unsigned CL_MAX_ROUNDS = 32;
+localparam int unsigned CL_CALIBRATION = 60;
+localparam int unsigned CL_MIN_BOTH = 2;
 
 typedef struct {
   longint      clock;
@@ -55,7 +55,7 @@ always @(posedge tb.clk) begin
         end
       end
       SLOT_CTRL: begin
-        if (slot.ctrl.op == OP_READ_CLEAR && slot.ctrl.stage == ClStage) begin
+        if (slot.ctrl.op == OP_READ_CLEAR && slot.ctrl.stage == CL_STAGE) begin
           cl_clear_t c;
           if (cl_issued.size() != 0) begin
             longint latency;
@@ -99,7 +99,7 @@ function automatic hdr_in_t cl_packet();
   pick = $urandom_range(99, 0);
   if (pick < 30) d.dst_ip = u_prog.ips[cl_focus[0]];
   else if (pick < 50) d.dst_ip = u_prog.ips[cl_focus[1]];
-  else d.dst_ip = u_prog.ips[$urandom_range(u_prog.NumIps-1, 0)];
+  else d.dst_ip = u_prog.ips[$urandom_range(u_prog.NUM_IPS-1, 0)];
   return u_prog.packet(d);
 endfunction
 
@@ -135,7 +135,7 @@ task automatic cl_issue(input table_e tbl, input int unsigned addr, input int un
   end
   cl_issued.push_back(tb.cycle);
   tb.u_drv.wr(GLOBAL_BASE + 20'(REG_CMD),
-              (32'(ClStage) << CMD_STAGE_LSB) | (32'(tbl) << CMD_TABLE_LSB) |
+              (32'(CL_STAGE) << CMD_STAGE_LSB) | (32'(tbl) << CMD_TABLE_LSB) |
               (32'(OP_READ_CLEAR) << CMD_OP_LSB));
 endtask
 
@@ -158,7 +158,7 @@ task automatic cl_clear_pair(input table_e tbl, input int unsigned first, input 
     tb.u_drv.rd(GLOBAL_BASE + 20'(REG_STAGING) + 20'(4 * i), word);
     tb.u_drv.check(word == expected.data[32*i+:32], $sformatf(
                    "read-and-clear of stage %0d table %0d addr %0h word %0d: %08h, expected %08h",
-                   ClStage,
+                   CL_STAGE,
                    tbl,
                    second,
                    i,
@@ -218,7 +218,7 @@ task automatic test_clear_lost();
   re_parse = new();
   start(512, 100, 4, 0, 100);
   u_prog.load_l2l3(1'b1);
-  tb.u_sb.new_program(LatDeep);
+  tb.u_sb.new_program(LATENCY_DEEP);
   cl_watch = 1'b1;
 
   // re-entry offset from one second pass among single passes
@@ -234,8 +234,8 @@ task automatic test_clear_lost();
     expect_that(re_second_pass(h), "the calibration packet needs no second pass");
     cl_send(h);
   end
-  for (int i = 0; i < ClCalibration; i++) cl_send(cl_packet());
-  wait (tb.u_src.accepted >= ClCalibration);
+  for (int i = 0; i < CL_CALIBRATION; i++) cl_send(cl_packet());
+  wait (tb.u_src.accepted >= CL_CALIBRATION);
   repeat (10) @(posedge tb.clk);
   expect_that(cl_offset > 0, "no idle clock at the parser input behind the lone second pass");
   $display("test: a second pass takes the input clock %0d clocks behind its first", cl_offset);
@@ -250,13 +250,13 @@ task automatic test_clear_lost();
   fork
     cl_feed();
   join_none
-  wait (tb.u_src.accepted >= ClCalibration + 300);
+  wait (tb.u_src.accepted >= CL_CALIBRATION + 300);
   // Rounds go on past the twelfth until two pairs had both idle clocks claimed, because
   // the phase of the second passes against the command port drifts with every slot.
-  for (int n = 0; n < ClMaxRounds && (n < ClRounds || both_data < ClMinBoth); n++) begin
+  for (int n = 0; n < CL_MAX_ROUNDS && (n < CL_ROUNDS || both_data < CL_MIN_BOTH); n++) begin
     int unsigned first_index;
     for (int k = 0; k < 2; k++) begin
-      saved[k] = tb.u_sb.model.ad_row(ClStage, rows[k]);
+      saved[k] = tb.u_sb.model.ad_row(CL_STAGE, rows[k]);
       expect_that(saved[k] != '0, $sformatf("action-data row %0d holds no data", rows[k]));
     end
     repeat ((11 * n) % 40 + $urandom_range(3, 0)) @(posedge tb.clk);
@@ -266,22 +266,22 @@ task automatic test_clear_lost();
     cl_tally(first_index, met_data, both_data);
 
     // the first row must read zero, by control read and by the packets behind
-    expect_that(tb.u_sb.model.ad_row(ClStage, rows[0]) == '0, "the model kept the cleared row");
-    tb.u_drv.table_read(ClStage, TBL_ACTION_DATA, 16'(rows[0]), AD_W / 32, 1'b0, data);
-    tb.u_drv.table_read(ClStage, TBL_ACTION_DATA, 16'(rows[1]), AD_W / 32, 1'b0, data);
+    expect_that(tb.u_sb.model.ad_row(CL_STAGE, rows[0]) == '0, "the model kept the cleared row");
+    tb.u_drv.table_read(CL_STAGE, TBL_ACTION_DATA, 16'(rows[0]), AD_W / 32, 1'b0, data);
+    tb.u_drv.table_read(CL_STAGE, TBL_ACTION_DATA, 16'(rows[1]), AD_W / 32, 1'b0, data);
     cl_report("action data", n);
     repeat (100) @(posedge tb.clk);
-    tb.u_drv.ad_write(ClStage, rows[0], saved[0]);
-    tb.u_drv.ad_write(ClStage, rows[1], saved[1]);
+    tb.u_drv.ad_write(CL_STAGE, rows[0], saved[0]);
+    tb.u_drv.ad_write(CL_STAGE, rows[1], saved[1]);
     repeat (50) @(posedge tb.clk);
   end
 
   // two rows of one exact way, each holding a key that the traffic sends to
-  for (int k = 1; k < u_prog.NumIps && found < 2; k++) begin
+  for (int k = 1; k < u_prog.NUM_IPS && found < 2; k++) begin
     int w;
     int r;
     int e;
-    tb.u_drv.exact_find(ClStage, u_prog.ip_key(u_prog.ips[k]), w, r, e);
+    tb.u_drv.exact_find(CL_STAGE, u_prog.ip_key(u_prog.ips[k]), w, r, e);
     if (w == 0 || w == 1) begin
       if (found == 0) begin
         way = w;
@@ -298,13 +298,13 @@ task automatic test_clear_lost();
   expect_that(found == 2, "no two stage 1 keys in two rows of one way");
   if (found == 2) begin
     cl_focus = '{exact_ips[0], exact_ips[1]};
-    for (int n = 0; n < ClMaxRounds && (n < ClRounds || both_exact < ClMinBoth); n++) begin
+    for (int n = 0; n < CL_MAX_ROUNDS && (n < CL_ROUNDS || both_exact < CL_MIN_BOTH); n++) begin
       int unsigned first_index;
       int unsigned addr[2];
       for (int k = 0; k < 2; k++) begin
         addr[k] = (way << EXACT_ROW_W) | exact_rows[k];
         for (int e = 0; e < EXACT_ENTRIES_PER_ROW; e++) begin
-          entries[k][e] = tb.u_drv.exact_get(ClStage, way, exact_rows[k], e);
+          entries[k][e] = tb.u_drv.exact_get(CL_STAGE, way, exact_rows[k], e);
         end
       end
       repeat (200 + (11 * n) % 40 + $urandom_range(3, 0)) @(posedge tb.clk);
@@ -312,17 +312,17 @@ task automatic test_clear_lost();
       cl_clear_pair(TBL_EXACT, addr[0], addr[1], 10, n % 4, n % 2 == 1);
       pairs++;
       cl_tally(first_index, met_exact, both_exact);
-      for (int k = 0; k < 2; k++) tb.u_drv.exact_row_forget(ClStage, way, exact_rows[k]);
+      for (int k = 0; k < 2; k++) tb.u_drv.exact_row_forget(CL_STAGE, way, exact_rows[k]);
 
       // the keys of the first row must miss, and the row read zero
-      expect_that(tb.u_sb.model.exact_ram[ClStage][way][exact_rows[0]] == '0,
+      expect_that(tb.u_sb.model.exact_ram[CL_STAGE][way][exact_rows[0]] == '0,
                   "the model kept the cleared exact row");
-      tb.u_drv.table_read(ClStage, TBL_EXACT, 16'(addr[0]), 10, 1'b0, data);
-      tb.u_drv.table_read(ClStage, TBL_EXACT, 16'(addr[1]), 10, 1'b0, data);
+      tb.u_drv.table_read(CL_STAGE, TBL_EXACT, 16'(addr[0]), 10, 1'b0, data);
+      tb.u_drv.table_read(CL_STAGE, TBL_EXACT, 16'(addr[1]), 10, 1'b0, data);
       cl_report("exact way", n);
       repeat (100) @(posedge tb.clk);
       for (int k = 0; k < 2; k++) begin
-        tb.u_drv.exact_row_write(ClStage, way, exact_rows[k], entries[k][0], entries[k][1]);
+        tb.u_drv.exact_row_write(CL_STAGE, way, exact_rows[k], entries[k][0], entries[k][1]);
       end
     end
   end
@@ -338,12 +338,12 @@ task automatic test_clear_lost();
   $display("test: a command write reaches the parser input in %0d clocks or more", cl_latency);
   expect_that(cl_sent_two_pass > 10 * cl_sent_one_pass,
               "fewer than ten in eleven headers take a second pass");
-  expect_that(both_data >= ClMinBoth, $sformatf(
+  expect_that(both_data >= CL_MIN_BOTH, $sformatf(
               "only %0d action-data pairs met a second pass at both clears", both_data));
-  expect_that(both_exact >= ClMinBoth, $sformatf(
+  expect_that(both_exact >= CL_MIN_BOTH, $sformatf(
               "only %0d exact pairs met a second pass at both clears", both_exact));
   check_counters();
-  finish(ClCalibration + 1000);
+  finish(CL_CALIBRATION + 1000);
 endtask
 
 task automatic dispatch_clear_lost(input string name, output bit found);

@@ -1,9 +1,9 @@
 // rows and stage the commands use
-localparam int unsigned CsStage = 9;
-localparam int unsigned CsAdRow = 4000;
-localparam int unsigned CsSaluRow = 123;
-localparam logic [NUM_STAGES-1:0] CsFlipMask = 12'h400;
-localparam int unsigned CsBurst = 20;
+localparam int unsigned CS_STAGE = 9;
+localparam int unsigned CS_AD_ROW = 4000;
+localparam int unsigned CS_SALU_ROW = 123;
+localparam logic [NUM_STAGES-1:0] CS_FLIP_MASK = 12'h400;
+localparam int unsigned CS_BURST = 20;
 
 // a read or read-and-clear already issued, checked once it has returned
 task automatic cs_read_back(input int unsigned stage, input table_e tbl, input logic [15:0] addr,
@@ -58,19 +58,19 @@ task automatic cs_arbitration();
   for (int i = 0; i < 24; i++) begin
     case (i % 6)
       0, 3: begin
-        tb.u_drv.ad_write(CsStage, CsAdRow + i, {8{$urandom}});
+        tb.u_drv.ad_write(CS_STAGE, CS_AD_ROW + i, {8{$urandom}});
         writes++;
       end
       1: begin
-        tb.u_drv.table_read(CsStage, TBL_ACTION_DATA, 16'(CsAdRow + i - 1), 8, 1'b0, data);
+        tb.u_drv.table_read(CS_STAGE, TBL_ACTION_DATA, 16'(CS_AD_ROW + i - 1), 8, 1'b0, data);
         reads++;
       end
       2, 5: begin
-        tb.u_drv.table_read(CsStage, TBL_SALU0, 16'(CsSaluRow + i), 4, 1'b1, data);
+        tb.u_drv.table_read(CS_STAGE, TBL_SALU0, 16'(CS_SALU_ROW + i), 4, 1'b1, data);
         clears++;
       end
       default: begin
-        tb.u_drv.flip(CsFlipMask);
+        tb.u_drv.flip(CS_FLIP_MASK);
         flips++;
       end
     endcase
@@ -100,12 +100,12 @@ task automatic cs_busy_bits();
   /*verilator no_inline_task*/
   cs_status("before the commands", 1'b0, 1'b0);
 
-  tb.u_drv.command(OP_READ, CsStage, TBL_ACTION_DATA, 16'(CsAdRow));
+  tb.u_drv.command(OP_READ, CS_STAGE, TBL_ACTION_DATA, 16'(CS_AD_ROW));
   cs_status("read outstanding", 1'b1, 1'b0);
-  cs_read_back(CsStage, TBL_ACTION_DATA, 16'(CsAdRow), 8);
+  cs_read_back(CS_STAGE, TBL_ACTION_DATA, 16'(CS_AD_ROW), 8);
   cs_status("read returned", 1'b0, 1'b0);
 
-  tb.u_drv.flip(CsFlipMask, 1'b0);
+  tb.u_drv.flip(CS_FLIP_MASK, 1'b0);
   cs_status("flip outstanding", 1'b1, 1'b1);
   tb.u_drv.wait_cmd_idle();
   cs_status("flip returned", 1'b0, 1'b0);
@@ -122,7 +122,7 @@ task automatic cs_held_writes();
   longint first_answer = -1;
   longint command_answer = -1;
   foreach (pattern[i]) pattern[i] = $urandom;
-  tb.u_drv.command(OP_READ, CsStage, TBL_ACTION_DATA, 16'(CsAdRow));
+  tb.u_drv.command(OP_READ, CS_STAGE, TBL_ACTION_DATA, 16'(CS_AD_ROW));
   fork
     begin
       foreach (pattern[i]) begin
@@ -149,10 +149,10 @@ task automatic cs_held_writes();
     tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_STAGING) + 20'(4 * i), pattern[i]);
 
   // a command behind an outstanding read is answered only once that read is back
-  tb.u_drv.command(OP_READ, CsStage, TBL_ACTION_DATA, 16'(CsAdRow));
+  tb.u_drv.command(OP_READ, CS_STAGE, TBL_ACTION_DATA, 16'(CS_AD_ROW));
   fork
     begin
-      tb.u_drv.command(OP_READ, CsStage, TBL_ACTION_DATA, 16'(CsAdRow + 3));
+      tb.u_drv.command(OP_READ, CS_STAGE, TBL_ACTION_DATA, 16'(CS_AD_ROW + 3));
       command_answer = tb.cycle;
     end
     begin
@@ -167,7 +167,7 @@ task automatic cs_held_writes();
               command_answer, busy_cleared));
   if (tb.u_sb.read_q.size() != 0) void'(tb.u_sb.read_q.pop_front());
   else expect_that(1'b0, "no read slot seen for the first of two reads");
-  cs_read_back(CsStage, TBL_ACTION_DATA, 16'(CsAdRow + 3), 8);
+  cs_read_back(CS_STAGE, TBL_ACTION_DATA, 16'(CS_AD_ROW + 3), 8);
 endtask
 
 // slots in flight, read while a burst of headers and one read are all inside the pipeline
@@ -185,9 +185,9 @@ task automatic cs_in_flight();
   for (int with_read = 0; with_read < 2; with_read++) begin
     accepted_before = tb.u_src.accepted;
     out_before = tb.u_tm.received;
-    if (with_read) tb.u_drv.command(OP_READ, CsStage, TBL_ACTION_DATA, 16'(CsAdRow));
-    send_n(CsBurst, 1);
-    wait (tb.u_src.accepted == accepted_before + CsBurst);
+    if (with_read) tb.u_drv.command(OP_READ, CS_STAGE, TBL_ACTION_DATA, 16'(CS_AD_ROW));
+    send_n(CS_BURST, 1);
+    wait (tb.u_src.accepted == accepted_before + CS_BURST);
     last_accept = tb.cycle;
     repeat (8) @(posedge tb.clk);
     read_start = tb.cycle;
@@ -195,10 +195,10 @@ task automatic cs_in_flight();
     $display("test: IN_FLIGHT %0d, read from clock %0d to %0d, last header accepted at %0d",
              value, read_start, tb.cycle, last_accept);
     expect_that(tb.u_tm.received == out_before, "a packet left before IN_FLIGHT was read");
-    expect_that(value == CsBurst + with_read, $sformatf(
-                "IN_FLIGHT %0d with %0d headers and %0d reads in flight", value, CsBurst,
+    expect_that(value == CS_BURST + with_read, $sformatf(
+                "IN_FLIGHT %0d with %0d headers and %0d reads in flight", value, CS_BURST,
                 with_read));
-    if (with_read) cs_read_back(CsStage, TBL_ACTION_DATA, 16'(CsAdRow), 8);
+    if (with_read) cs_read_back(CS_STAGE, TBL_ACTION_DATA, 16'(CS_AD_ROW), 8);
     drain();
     tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_IN_FLIGHT), 32'd0);
   end
@@ -208,13 +208,13 @@ task automatic test_control_status();
   /*verilator no_inline_task*/
   start(512, 100, 4, 0, 100);
   u_prog.load_l2l3(1'b0);
-  tb.u_sb.new_program(LatShallow);
+  tb.u_sb.new_program(LATENCY_SHALLOW);
   cs_arbitration();
   cs_busy_bits();
   cs_held_writes();
   cs_in_flight();
   check_counters();
-  finish(6000 + 2 * CsBurst);
+  finish(6000 + 2 * CS_BURST);
 endtask
 
 task automatic dispatch_control_status(input string name, output bit found);

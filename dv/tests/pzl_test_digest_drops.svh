@@ -1,7 +1,7 @@
 // packets per phase, bucket cap and FIFO depth in records
-localparam int unsigned DdPackets = 300;
-localparam int unsigned DdBurst = 16;
-localparam int unsigned DdFifo = 16;
+localparam int unsigned DD_PACKETS = 300;
+localparam int unsigned DD_BURST = 16;
+localparam int unsigned DD_FIFO = 16;
 
 task automatic dd_counters(input string when, input longint sent, input longint drop_token,
                            input longint drop_full);
@@ -28,8 +28,8 @@ task automatic test_digest_drops();
   longint empty_bucket;
   longint full_fifo;
   start(512, 100, 4, 0, 100);
-  u_prog.load_l2l3(1'b0, 65536, DdBurst);
-  tb.u_sb.new_program(LatShallow);
+  u_prog.load_l2l3(1'b0, 65536, DD_BURST);
+  tb.u_sb.new_program(LATENCY_SHALLOW);
   tb.u_drv.wr(GLOBAL_BASE + 20'(REG_ERR_STATUS), 32'h7F);
   dd_counters("after the load", 0, 0, 0);
 
@@ -37,13 +37,13 @@ task automatic test_digest_drops();
   // passes exactly that many records.
   tb.u_drv.wr(DIGEST_BASE + 20'(GREG_RATE), 32'd0);
   records_before = tb.u_sb.dig_expected;
-  send_n(DdPackets);
+  send_n(DD_PACKETS);
   drain();
   empty_bucket = tb.u_sb.dig_expected - records_before;
-  expect_that(empty_bucket > DdBurst, $sformatf(
-              "%0d records for an empty bucket, more than %0d needed", empty_bucket, DdBurst));
-  dd_wait_records(DdBurst);
-  dd_counters("bucket run dry", DdBurst, empty_bucket - DdBurst, 0);
+  expect_that(empty_bucket > DD_BURST, $sformatf(
+              "%0d records for an empty bucket, more than %0d needed", empty_bucket, DD_BURST));
+  dd_wait_records(DD_BURST);
+  dd_counters("bucket run dry", DD_BURST, empty_bucket - DD_BURST, 0);
   tb.u_drv.rd(GLOBAL_BASE + 20'(REG_ERR_STATUS), value);
   expect_that(value[ERR_DIGEST_DROP_BIT], "ERR_STATUS.digest_drop not set by token drops");
   tb.u_drv.wr(GLOBAL_BASE + 20'(REG_ERR_STATUS), 32'h7F);
@@ -53,21 +53,21 @@ task automatic test_digest_drops();
   tb.u_sink.ready_pct = 0;
   repeat (4) @(posedge tb.clk);
   records_before = tb.u_sb.dig_expected;
-  send_n(DdPackets);
+  send_n(DD_PACKETS);
   drain();
   full_fifo = tb.u_sb.dig_expected - records_before;
-  expect_that(full_fifo > DdFifo, $sformatf(
-              "%0d records for a full FIFO, more than %0d needed", full_fifo, DdFifo));
-  dd_counters("FIFO full", DdBurst + DdFifo, empty_bucket - DdBurst, full_fifo - DdFifo);
+  expect_that(full_fifo > DD_FIFO, $sformatf(
+              "%0d records for a full FIFO, more than %0d needed", full_fifo, DD_FIFO));
+  dd_counters("FIFO full", DD_BURST + DD_FIFO, empty_bucket - DD_BURST, full_fifo - DD_FIFO);
   tb.u_drv.rd(GLOBAL_BASE + 20'(REG_ERR_STATUS), value);
   expect_that(value[ERR_DIGEST_DROP_BIT], "ERR_STATUS.digest_drop not set by FIFO drops");
-  expect_that(tb.u_sb.dig_seen == DdBurst, "a record left while tready was low");
+  expect_that(tb.u_sb.dig_seen == DD_BURST, "a record left while tready was low");
 
   // the held records leave once the sink takes them
   tb.u_sink.ready_pct = 100;
-  dd_wait_records(DdBurst + DdFifo);
+  dd_wait_records(DD_BURST + DD_FIFO);
   check_counters();
-  finish(2 * DdPackets);
+  finish(2 * DD_PACKETS);
 endtask
 
 task automatic dispatch_digest_drops(input string name, output bit found);

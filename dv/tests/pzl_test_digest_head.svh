@@ -1,8 +1,8 @@
-localparam int unsigned DhPackets = 2000;
-localparam int unsigned DhScratch = H_BASE + 40;
-localparam int unsigned DhSrcMacLow = H_BASE + 5;
-localparam int unsigned DhLateStage = 5;
-localparam logic [15:0] DhMacMask = 16'hE000;
+localparam int unsigned DH_PACKETS = 2000;
+localparam int unsigned DH_SCRATCH = H_BASE + 40;
+localparam int unsigned DH_SRC_MAC_LOW = H_BASE + 5;
+localparam int unsigned DH_LATE_STAGE = 5;
+localparam logic [15:0] DH_MAC_MASK = 16'hE000;
 
 // digest packets by the source of the upper bits of h93
 longint dh_parser_only = 0;
@@ -39,11 +39,11 @@ task automatic dh_parser();
   /*verilator no_inline_task*/
   parser_entry_t e;
   u_prog.load_parser();
-  e = u_prog.pentry(u_prog.StUdp, 32'h0, 32'h0, u_prog.StEth, 8, 0, 1'b1);
-  e.extract[0] = u_prog.ext(u_prog.CSport, 0);
-  e.extract[1] = u_prog.ext(u_prog.CDport, 2);
-  e.extract[2] = u_prog.ext(u_prog.CUdpLen, 4);
-  e.extract[3] = u_prog.ext(u_prog.CUdpCsum, 6);
+  e = u_prog.pentry(u_prog.TEST_ST_UDP, 32'h0, 32'h0, u_prog.TEST_ST_ETH, 8, 0, 1'b1);
+  e.extract[0] = u_prog.ext(u_prog.TEST_C_SPORT, 0);
+  e.extract[1] = u_prog.ext(u_prog.TEST_C_DPORT, 2);
+  e.extract[2] = u_prog.ext(u_prog.TEST_C_UDP_LEN, 4);
+  e.extract[3] = u_prog.ext(u_prog.TEST_C_UDP_CSUM, 6);
   e.extract[4] = u_prog.ext(C_IN_PORT, 0);
   tb.u_drv.parser_write(8, e);
 endtask
@@ -54,16 +54,16 @@ task automatic dh_stages();
   /*verilator no_inline_task*/
   vliw_slot_t slots[NUM_CONT];
 
-  u_prog.stage_common(0, MATCH_KEYLESS, 0, 0, 0, DhLateStage, DhLateStage, 11'h7FF);
+  u_prog.stage_common(0, MATCH_KEYLESS, 0, 0, 0, DH_LATE_STAGE, DH_LATE_STAGE, 11'h7FF);
   u_prog.clear_slots(slots);
-  slots[DhScratch] = vslot(VOP_AND, BSRC_IMM, DhMacMask, 7'(DhSrcMacLow - H_BASE));
-  slots[C_DIGEST_TYPE] = vslot(VOP_AND, BSRC_IMM, 16'd3, 7'(u_prog.CTtl - B_BASE));
+  slots[DH_SCRATCH] = vslot(VOP_AND, BSRC_IMM, DH_MAC_MASK, 7'(DH_SRC_MAC_LOW - H_BASE));
+  slots[C_DIGEST_TYPE] = vslot(VOP_AND, BSRC_IMM, 16'd3, 7'(u_prog.TEST_C_TTL - B_BASE));
   u_prog.instr_later(0, 0, slots);
 
-  u_prog.stage_common(DhLateStage, MATCH_KEYLESS, 0, 1, 0, TABLE_END, TABLE_END, 11'h7FF);
+  u_prog.stage_common(DH_LATE_STAGE, MATCH_KEYLESS, 0, 1, 0, TABLE_END, TABLE_END, 11'h7FF);
   u_prog.clear_slots(slots);
-  slots[C_IN_PORT] = vslot(VOP_OR, BSRC_OWN, 0, 7'(DhScratch - H_BASE));
-  u_prog.instr_later(DhLateStage, 1, slots);
+  slots[C_IN_PORT] = vslot(VOP_OR, BSRC_OWN, 0, 7'(DH_SCRATCH - H_BASE));
+  u_prog.instr_later(DH_LATE_STAGE, 1, slots);
 endtask
 
 task automatic dh_deparser_digest();
@@ -74,11 +74,11 @@ task automatic dh_deparser_digest();
   tb.u_drv.wr(DEPARSER_BASE + 20'(DREG_EMIT) + 20'(4 * 21), {
               1'b1, 15'd0, 8'(C_IN_PORT), 8'(C_IN_PORT)});
   tb.u_drv.wr(DEPARSER_BASE + 20'(DREG_EMIT) + 20'(4 * 22), {
-              1'b1, 15'd0, 8'(DhScratch), 8'(DhScratch)});
+              1'b1, 15'd0, 8'(DH_SCRATCH), 8'(DH_SCRATCH)});
 
   // type 1 and 2 carry h93 as a field too, type 3 is the head alone
-  list0 = '{u_prog.CDport, C_IN_PORT};
-  list1 = '{u_prog.CSrcIp, C_IN_PORT, u_prog.CTtl};
+  list0 = '{u_prog.TEST_C_DPORT, C_IN_PORT};
+  list1 = '{u_prog.TEST_C_SRC_IP, C_IN_PORT, u_prog.TEST_C_TTL};
   foreach (list0[i])
     tb.u_drv.wr(DIGEST_BASE + 20'(GREG_FIELD) + 20'(4 * i), {1'b1, 23'd0, 8'(list0[i])});
   foreach (list1[i])
@@ -107,7 +107,7 @@ function automatic hdr_in_t dh_packet();
 
   if (d.ethertype == 16'h0800 && d.ttl[1:0] != 2'd0) begin
     parser_high = d.proto == 8'd17 && d.sport[15:9] != 0;
-    action_high = (d.src_mac[15:0] & DhMacMask) != 0;
+    action_high = (d.src_mac[15:0] & DH_MAC_MASK) != 0;
     if (parser_high && action_high) dh_both++;
     else if (parser_high) dh_parser_only++;
     else if (action_high) dh_action_only++;
@@ -130,12 +130,12 @@ task automatic test_digest_head();
   tb.u_drv.wait_idle();
   tb.u_drv.set_ctrl(1'b0, 1'b0, 4'd0);
   tb.u_drv.set_ctrl(1'b1, 1'b0, 4'd0);
-  expect_that(tb.u_sb.model.program_latency() == LatShallow, $sformatf(
-              "model latency %0d, %0d expected", tb.u_sb.model.program_latency(), LatShallow));
-  tb.u_sb.new_program(LatShallow);
+  expect_that(tb.u_sb.model.program_latency() == LATENCY_SHALLOW, $sformatf(
+              "model latency %0d, %0d expected", tb.u_sb.model.program_latency(), LATENCY_SHALLOW));
+  tb.u_sb.new_program(LATENCY_SHALLOW);
   dh_watch = 1'b1;
 
-  for (int i = 0; i < DhPackets; i++) send(dh_packet());
+  for (int i = 0; i < DH_PACKETS; i++) send(dh_packet());
   drain();
   check_counters();
 
@@ -166,7 +166,7 @@ task automatic test_digest_head();
   expect_that(!value[ERR_DIGEST_DROP_BIT], "a digest record was dropped");
   $display("test: %0d digest records compared, %0d with h93 bits 15:9 set", tb.u_sb.dig_seen,
            tb.u_sb.dig_head_high);
-  finish(DhPackets);
+  finish(DH_PACKETS);
 endtask
 
 task automatic dispatch_digest_head(input string name, output bit found);

@@ -1,5 +1,5 @@
-localparam int unsigned EgrIntrinsics = 33;
-localparam int unsigned EgrIntrinsicList[EgrIntrinsics] = '{
+localparam int unsigned EGR_INTRINSICS = 33;
+localparam int unsigned EGR_INTRINSIC_LIST[EGR_INTRINSICS] = '{
     C_TS_LO,
     C_TS_HI,
     C_MTIME_LO,
@@ -36,8 +36,8 @@ localparam int unsigned EgrIntrinsicList[EgrIntrinsics] = '{
 };
 
 // stateful operands, all egress intrinsic containers
-localparam int unsigned EgrOperands = 12;
-localparam int unsigned EgrOperandList[EgrOperands] = '{
+localparam int unsigned EGR_OPERANDS = 12;
+localparam int unsigned EGR_OPERAND_LIST[EGR_OPERANDS] = '{
     C_DEQ_DEPTH,
     C_PKT_LEN,
     C_TS_LO,
@@ -53,19 +53,19 @@ localparam int unsigned EgrOperandList[EgrOperands] = '{
 };
 
 // containers written by the egress program
-localparam int unsigned EgrFlagFirst = B_BASE + 16;
-localparam int unsigned EgrColorCopy = B_BASE + 41;
-localparam int unsigned EgrCopyTag = B_BASE + 42;
-localparam int unsigned EgrSaluFirst = H_BASE + 20;
-localparam int unsigned EgrEncap0 = W_BASE + 40;
-localparam int unsigned EgrEncap1 = W_BASE + 41;
-localparam int unsigned EgrEncapType = H_BASE + 60;
-localparam int unsigned EgrEncapSession = H_BASE + 61;
-localparam int unsigned EgrRidCopy = H_BASE + 62;
+localparam int unsigned EGR_FLAG_FIRST = B_BASE + 16;
+localparam int unsigned EGR_COLOR_COPY = B_BASE + 41;
+localparam int unsigned EGR_COPY_TAG = B_BASE + 42;
+localparam int unsigned EGR_SALU_FIRST = H_BASE + 20;
+localparam int unsigned EGR_ENCAP0 = W_BASE + 40;
+localparam int unsigned EGR_ENCAP1 = W_BASE + 41;
+localparam int unsigned EGR_ENCAP_TYPE = H_BASE + 60;
+localparam int unsigned EGR_ENCAP_SESSION = H_BASE + 61;
+localparam int unsigned EGR_RID_COPY = H_BASE + 62;
 
 // the parsed headers of the common parse graph, in packet order
-localparam int unsigned EgrParsedConts = 19;
-localparam int unsigned EgrParsedList[EgrParsedConts] = '{
+localparam int unsigned EGR_PARSED_CONTS = 19;
+localparam int unsigned EGR_PARSED_LIST[EGR_PARSED_CONTS] = '{
     H_BASE + 0,
     H_BASE + 1,
     H_BASE + 2,
@@ -87,17 +87,17 @@ localparam int unsigned EgrParsedList[EgrParsedConts] = '{
     H_BASE + 11
 };
 
-localparam bit [15:0] EgrDropDepth = 16'hC000;
-localparam bit [15:0] EgrEncapTypeValue = 16'h88BE;
-localparam bit [31:0] EgrEncapWord0 = 32'h1000_2000;
-localparam bit [31:0] EgrEncapWord1 = 32'hE5A0_0C01;
-localparam int unsigned EgrMirrorRow = 9;
-localparam int unsigned EgrParsedBytes = 42;
-localparam bit [7:0] EgrCopyTagValue[4] = '{8'h4F, 8'h4D, 8'h52, 8'h3F};
+localparam bit [15:0] EGR_DROP_DEPTH = 16'hC000;
+localparam bit [15:0] EGR_ENCAP_TYPE_VALUE = 16'h88BE;
+localparam bit [31:0] EGR_ENCAP_WORD0 = 32'h1000_2000;
+localparam bit [31:0] EGR_ENCAP_WORD1 = 32'hE5A0_0C01;
+localparam int unsigned EGR_MIRROR_ROW = 9;
+localparam int unsigned EGR_PARSED_BYTES = 42;
+localparam bit [7:0] EGR_COPY_TAG_VALUE[4] = '{8'h4F, 8'h4D, 8'h52, 8'h3F};
 
 // every stage match-dependent, in shallow and in deep mode
-localparam int unsigned EgrLatencyShallow = 2 + 18 + 9 + 11 * 9 + 8;
-localparam int unsigned EgrLatency = 2 + 38 + 9 + 11 * 9 + 8;
+localparam int unsigned EGR_LATENCY_SHALLOW = 2 + 18 + 9 + 11 * 9 + 8;
+localparam int unsigned EGR_LATENCY = 2 + 38 + 9 + 11 * 9 + 8;
 
 typedef struct {
   hdr_in_t   hdr;
@@ -159,13 +159,13 @@ task automatic egr_gateways();
   /*verilator no_inline_task*/
   gw_cmp_t cmp[GW_CMPS];
   for (int k = 0; k < 8; k++) begin
-    for (int c = 0; c < GW_CMPS; c++) cmp[c] = egr_cmp(GW_VALID, EgrIntrinsicList[4*k+c]);
+    for (int c = 0; c < GW_CMPS; c++) cmp[c] = egr_cmp(GW_VALID, EGR_INTRINSIC_LIST[4*k+c]);
     egr_gateway(k, cmp, GW_ROWS - 1);
   end
 
   // drop on a deep queue: row 15 drops, row 13 passes
   cmp[0] = egr_cmp(GW_VALID, C_PAYLOAD_OFF);
-  cmp[1] = egr_cmp(GW_GT, C_DEQ_DEPTH, 32'(EgrDropDepth));
+  cmp[1] = egr_cmp(GW_GT, C_DEQ_DEPTH, 32'(EGR_DROP_DEPTH));
   cmp[2] = egr_cmp(GW_VALID, C_DEQ_DEPTH);
   cmp[3] = egr_cmp(GW_VALID, C_COPY);
   egr_gateway(8, cmp, 15, 13);
@@ -191,7 +191,7 @@ task automatic egr_gateways();
 endtask
 
 function automatic int unsigned egr_salu_out(int unsigned stage, int unsigned salu);
-  return EgrSaluFirst + 2 * stage + salu;
+  return EGR_SALU_FIRST + 2 * stage + salu;
 endfunction
 
 // action ids: 1 in the keyless stages, 2 to 4 for the kinds of copy in stage 1 and 5 on a miss
@@ -207,18 +207,18 @@ task automatic egr_instructions(input int unsigned stage);
   kinds = (stage == 1) ? 4 : 1;
   for (int copy = 0; copy < kinds; copy++) begin
     foreach (slots[i]) slots[i] = '0;
-    slots[EgrFlagFirst+stage] = vslot(VOP_SET, BSRC_IMM, 16'(8'hA0 + stage));
+    slots[EGR_FLAG_FIRST+stage] = vslot(VOP_SET, BSRC_IMM, 16'(8'hA0 + stage));
     case (stage)
-      0: slots[EgrColorCopy] = vslot(VOP_COPY, BSRC_ZERO, 0, 7'(C_COLOR - B_BASE));
+      0: slots[EGR_COLOR_COPY] = vslot(VOP_COPY, BSRC_ZERO, 0, 7'(C_COLOR - B_BASE));
       1: begin
-        slots[EgrCopyTag] = vslot(VOP_SET, BSRC_IMM, 16'(EgrCopyTagValue[copy]));
+        slots[EGR_COPY_TAG] = vslot(VOP_SET, BSRC_IMM, 16'(EGR_COPY_TAG_VALUE[copy]));
         if (copy == COPY_MCAST)
-          slots[EgrRidCopy] = vslot(VOP_COPY, BSRC_ZERO, 0, 7'(C_RID - H_BASE));
+          slots[EGR_RID_COPY] = vslot(VOP_COPY, BSRC_ZERO, 0, 7'(C_RID - H_BASE));
         if (copy == COPY_MIRROR) begin
-          slots[EgrEncap0] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd0);
-          slots[EgrEncap1] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd1);
-          slots[EgrEncapType] = vslot(VOP_SET, BSRC_IMM, EgrEncapTypeValue);
-          slots[EgrEncapSession] = vslot(VOP_COPY, BSRC_ZERO, 0, 7'(C_MIRROR - H_BASE));
+          slots[EGR_ENCAP0] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd0);
+          slots[EGR_ENCAP1] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd1);
+          slots[EGR_ENCAP_TYPE] = vslot(VOP_SET, BSRC_IMM, EGR_ENCAP_TYPE_VALUE);
+          slots[EGR_ENCAP_SESSION] = vslot(VOP_COPY, BSRC_ZERO, 0, 7'(C_MIRROR - H_BASE));
         end
       end
       8: slots[C_FLAGS] = vslot(VOP_SET, BSRC_IMM, 16'd1, 0, 0, 1'b1, 2'(PRED_GATEWAY), 1'b0);
@@ -234,12 +234,12 @@ endtask
 task automatic egr_deparser();
   /*verilator no_inline_task*/
   int unsigned conts[$];
-  conts = '{EgrEncap0, EgrEncap1, EgrEncapType, EgrEncapSession, EgrCopyTag, EgrRidCopy};
-  for (int i = 0; i < EgrIntrinsics; i++) conts.push_back(EgrIntrinsicList[i]);
-  conts.push_back(EgrColorCopy);
-  for (int k = 0; k < NUM_STAGES; k++) conts.push_back(EgrFlagFirst + k);
-  for (int i = 0; i < 2 * NUM_STAGES; i++) conts.push_back(EgrSaluFirst + i);
-  for (int i = 0; i < EgrParsedConts; i++) conts.push_back(EgrParsedList[i]);
+  conts = '{EGR_ENCAP0, EGR_ENCAP1, EGR_ENCAP_TYPE, EGR_ENCAP_SESSION, EGR_COPY_TAG, EGR_RID_COPY};
+  for (int i = 0; i < EGR_INTRINSICS; i++) conts.push_back(EGR_INTRINSIC_LIST[i]);
+  conts.push_back(EGR_COLOR_COPY);
+  for (int k = 0; k < NUM_STAGES; k++) conts.push_back(EGR_FLAG_FIRST + k);
+  for (int i = 0; i < 2 * NUM_STAGES; i++) conts.push_back(EGR_SALU_FIRST + i);
+  for (int i = 0; i < EGR_PARSED_CONTS; i++) conts.push_back(EGR_PARSED_LIST[i]);
   foreach (conts[i]) begin
     tb.u_drv.wr(DEPARSER_BASE + 20'(DREG_EMIT) + 20'(4 * i), {
                 1'b1, 15'd0, 8'(conts[i]), 8'(conts[i])});
@@ -260,7 +260,7 @@ task automatic egr_load();
     next = (k == NUM_STAGES - 1) ? TABLE_END : k + 1;
     meter = (k == 2 || k == 6);
     counter = (k == 1 || k == 4);
-    egr_index[k] = $urandom_range(ResIdxMax, 0);
+    egr_index[k] = $urandom_range(RES_IDX_MAX, 0);
     tb.u_drv.stage_write(k, SREG_TABLE_CTRL, {29'd0, (k == 1) ? MATCH_EXACT : MATCH_KEYLESS, 1'b1});
     tb.u_drv.stage_write(k, SREG_NEXT_TABLE, {24'd0, 4'(next), 4'(next)});
     tb.u_drv.stage_write(k, SREG_MISS_ACTION, {27'd0, 5'(egr_action(k, 3))});
@@ -269,7 +269,7 @@ task automatic egr_load();
       int unsigned operand;
       // SALU 1 of odd stages adds the SALU 1 output of the stage before
       operand = (s == 1 && k % 2 == 1) ? egr_salu_out(k - 1, 1) :
-          EgrOperandList[(2*k+s)%EgrOperands];
+          EGR_OPERAND_LIST[(2*k+s)%EGR_OPERANDS];
       u_sprog.salu_write(k, s, (k + s) % SALU_INSTRS, u_sprog.add_compare(
                          2 * k + s, operand, egr_salu_out(k, s)));
     end
@@ -287,7 +287,7 @@ task automatic egr_load();
   tb.u_drv.stage_write(1, SREG_HASH_SEED1, $urandom);
   tb.u_drv.stage_write(1, SREG_WAY0_ROWS, 32'h0000_07FF);
   tb.u_drv.stage_write(1, SREG_WAY1_ROWS, 32'h0000_07FF);
-  tb.u_drv.ad_write(1, EgrMirrorRow, {192'd0, EgrEncapWord1, EgrEncapWord0});
+  tb.u_drv.ad_write(1, EGR_MIRROR_ROW, {192'd0, EGR_ENCAP_WORD1, EGR_ENCAP_WORD0});
   tb.u_drv.flip(12'hFFF);
 
   for (int copy = 0; copy < 3; copy++) begin
@@ -296,7 +296,7 @@ task automatic egr_load();
     e         = '0;
     e.key     = EXACT_KEY_W'(copy);
     e.action  = ACTION_ID_W'(egr_action(1, copy));
-    e.ad_addr = AD_ADDR_W'((copy == COPY_MIRROR) ? EgrMirrorRow : 0);
+    e.ad_addr = AD_ADDR_W'((copy == COPY_MIRROR) ? EGR_MIRROR_ROW : 0);
     e.res_idx = RES_IDX_W'(egr_index[1]);
     tb.u_drv.exact_insert(1, e, placed);
     expect_that(placed, $sformatf("stage 1 entry of copy kind %0d not placed", copy));
@@ -441,7 +441,7 @@ function automatic bit [31:0] egr_intrinsic(egr_sent_t s, int unsigned cont, out
     C_MIRROR: return 32'(word.mirror);
     C_MCAST: return 32'(word.mcast);
     C_QUEUE: return 32'(s.hdr.queue);
-    C_FLAGS: return 32'(s.hdr.deq_depth > EgrDropDepth);
+    C_FLAGS: return 32'(s.hdr.deq_depth > EGR_DROP_DEPTH);
     C_ARRIVAL_LO: return word.timestamp[31:0];
     C_ARRIVAL_HI: return 32'(word.timestamp[47:32]);
     C_ENQ_TS_LO: return s.hdr.enq_timestamp[31:0];
@@ -457,7 +457,7 @@ function automatic bit [31:0] egr_intrinsic(egr_sent_t s, int unsigned cont, out
     end
     C_PAYLOAD_OFF: begin
       is_known = s.bad || s.vlans == 0;
-      return s.bad ? 0 : EgrParsedBytes;
+      return s.bad ? 0 : EGR_PARSED_BYTES;
     end
     default: begin
       if (cont >= W_BASE + USER_META_FIRST_W && cont < W_BASE + USER_META_FIRST_W + NUM_USER_META)
@@ -493,28 +493,28 @@ function automatic void egr_check(bit [HDR_BITS-1:0] hdr, bit [HDR_LEN_W-1:0] hd
   s = egr_sent_q.pop_front();
   meta = tm_meta_t'(meta_bits);
   word = tm_meta_t'(s.hdr.meta);
-  drop = s.hdr.deq_depth > EgrDropDepth;
+  drop = s.hdr.deq_depth > EGR_DROP_DEPTH;
   if (egr_selftest && egr_checked == 10) drop = !drop;
 
   if (s.hdr.copy == COPY_MIRROR) begin
-    egr_push(bytes, known, EgrEncapWord0, 4, 1'b1);
-    egr_push(bytes, known, EgrEncapWord1, 4, 1'b1);
-    egr_push(bytes, known, 32'(EgrEncapTypeValue), 2, 1'b1);
+    egr_push(bytes, known, EGR_ENCAP_WORD0, 4, 1'b1);
+    egr_push(bytes, known, EGR_ENCAP_WORD1, 4, 1'b1);
+    egr_push(bytes, known, 32'(EGR_ENCAP_TYPE_VALUE), 2, 1'b1);
     egr_push(bytes, known, 32'(word.mirror), 2, 1'b1);
   end
-  egr_push(bytes, known, 32'(EgrCopyTagValue[s.hdr.copy]), 1, 1'b1);
+  egr_push(bytes, known, 32'(EGR_COPY_TAG_VALUE[s.hdr.copy]), 1, 1'b1);
   if (s.hdr.copy == COPY_MCAST) egr_push(bytes, known, 32'(s.hdr.rid), 2, 1'b1);
-  for (int i = 0; i < EgrIntrinsics; i++) begin
-    if (EgrIntrinsicList[i] == C_DIGEST_TYPE) continue;
-    value = egr_intrinsic(s, EgrIntrinsicList[i], is_known);
-    egr_push(bytes, known, value, cont_width(EgrIntrinsicList[i]) / 8, is_known);
+  for (int i = 0; i < EGR_INTRINSICS; i++) begin
+    if (EGR_INTRINSIC_LIST[i] == C_DIGEST_TYPE) continue;
+    value = egr_intrinsic(s, EGR_INTRINSIC_LIST[i], is_known);
+    egr_push(bytes, known, value, cont_width(EGR_INTRINSIC_LIST[i]) / 8, is_known);
   end
   egr_push(bytes, known, 32'(word.color), 1, 1'b1);
   for (int k = 0; k < NUM_STAGES; k++) egr_push(bytes, known, 32'(8'hA0 + k), 1, 1'b1);
   for (int i = 0; i < 2 * NUM_STAGES; i++) egr_push(bytes, known, 0, 2, 1'b0);
   length = bytes.size();
   if (!s.bad && s.vlans == 0) begin
-    for (int i = 0; i < EgrParsedBytes; i++)
+    for (int i = 0; i < EGR_PARSED_BYTES; i++)
     egr_push(bytes, known, 32'(s.hdr.data[8*i+:8]), 1, 1'b1);
     length = bytes.size();
   end else if (!s.bad) begin
@@ -547,7 +547,7 @@ function automatic void egr_check(bit [HDR_BITS-1:0] hdr, bit [HDR_LEN_W-1:0] hd
   if (s.bad && (meta.parse_err != PERR_BAD_HDR || meta.payload_off != '0))
     egr_report("bad header without BAD_HDR and payload offset 0");
   if (!s.bad && s.vlans == 0 && (meta.parse_err != PERR_NONE ||
-                                 meta.payload_off != HDR_LEN_W'(EgrParsedBytes)))
+                                 meta.payload_off != HDR_LEN_W'(EGR_PARSED_BYTES)))
     egr_report("clean parse expected");
 
   egr_checked++;
@@ -587,19 +587,19 @@ task automatic test_egress();
 
   // half of the mixed traffic in shallow mode, where a parse of more than 8 transitions ends
   // with DEPTH, with gaps and few credits
-  egr_mode(1'b0, EgrLatencyShallow);
+  egr_mode(1'b0, EGR_LATENCY_SHALLOW);
   tb.u_src.gap_pct = 20;
   egr_mixed(mixed / 2);
   drain();
   shallow_min = tb.u_sb.lat_min;
   shallow_max = tb.u_sb.lat_max;
   $display("test: egress shallow program latency %0d..%0d clocks, formula %0d, limit 160",
-           shallow_min, shallow_max, EgrLatencyShallow);
-  expect_that(shallow_min == EgrLatencyShallow && shallow_max == EgrLatencyShallow,
+           shallow_min, shallow_max, EGR_LATENCY_SHALLOW);
+  expect_that(shallow_min == EGR_LATENCY_SHALLOW && shallow_max == EGR_LATENCY_SHALLOW,
               "shallow latency");
 
   // the rest in deep mode
-  egr_mode(1'b1, EgrLatency);
+  egr_mode(1'b1, EGR_LATENCY);
   egr_mixed(mixed - mixed / 2);
   drain();
   $display(
@@ -630,7 +630,7 @@ task automatic test_egress();
       u_sprog.measure_accepts, clocks, u_sprog.measure_stalls, u_sprog.measure_bubbles,
       tb.u_tm.out_count, out_span, out_gaps, tb.u_sb.lat_min, tb.u_sb.lat_max);
   $display("test: egress deep program latency %0d..%0d clocks, formula %0d, limit 160",
-           tb.u_sb.lat_min, tb.u_sb.lat_max, EgrLatency);
+           tb.u_sb.lat_min, tb.u_sb.lat_max, EGR_LATENCY);
   expect_that(u_sprog.measure_accepts == packets, $sformatf(
               "%0d headers accepted, %0d sent", u_sprog.measure_accepts, packets));
   expect_that(u_sprog.measure_stalls == 0, $sformatf(
@@ -639,8 +639,9 @@ task automatic test_egress();
               "%0d bubbles on the header port", u_sprog.measure_bubbles));
   expect_that(tb.u_tm.out_count == packets && out_gaps == 0, $sformatf(
               "%0d transmit outputs with %0d bubbles", tb.u_tm.out_count, out_gaps));
-  expect_that(tb.u_sb.lat_min == EgrLatency && tb.u_sb.lat_max == EgrLatency && EgrLatency <= 160,
-              "deep latency");
+  expect_that(
+      tb.u_sb.lat_min == EGR_LATENCY && tb.u_sb.lat_max == EGR_LATENCY && EGR_LATENCY <= 160,
+      "deep latency");
 
   // every SALU moved its cell away from the starting value
   for (int k = 0; k < NUM_STAGES; k++) begin

@@ -1,5 +1,5 @@
-localparam logic [31:0] ErEgressId = 32'h505A_4C02;
-localparam logic [31:0] ErIrqEnable = 32'(1) << ERR_BAD_HDR_BIT;
+localparam logic [31:0] ER_EGRESS_ID = 32'h505A_4C02;
+localparam logic [31:0] ER_IRQ_ENABLE = 32'(1) << ERR_BAD_HDR_BIT;
 
 bit     er_watch = 1'b0;
 bit     er_armed = 1'b0;
@@ -81,7 +81,7 @@ task automatic test_egress_reset();
   int unsigned headers_after = length_arg("er_after", 400);
   start(256, 80, 30, 0, 70);
   u_prog.load_l2l3(1'b0);
-  tb.u_sb.new_program(LatShallow);
+  tb.u_sb.new_program(LATENCY_SHALLOW);
   for (int unsigned i = 0; i < headers_before; i++) send(er_header(1'b0));
   wait (tb.u_src.accepted >= headers_before / 3);
   repeat ($urandom_range(30, 0)) @(posedge tb.clk);
@@ -96,14 +96,14 @@ task automatic test_egress_reset();
   tb.block_reset(5, 1'b1);
   sent_since_reset = 0;
   fork
-    tb.u_axil.write(GLOBAL_BASE + 20'(REG_IRQ_EN), ErIrqEnable, 4'hF, wresp);
+    tb.u_axil.write(GLOBAL_BASE + 20'(REG_IRQ_EN), ER_IRQ_ENABLE, 4'hF, wresp);
     tb.u_axil.read(GLOBAL_BASE + 20'(REG_ID), data, rresp);
   join
   expect_that(er_release_seen, "first clock after reset not observed");
   expect_that(wresp == 2'b00, "write in the first clock after reset");
-  expect_that(rresp == 2'b00 && data == ErEgressId, $sformatf(
+  expect_that(rresp == 2'b00 && data == ER_EGRESS_ID, $sformatf(
               "ID read in the first clock after reset: %08h resp %0d", data, rresp));
-  tb.u_sb.model.reg_write(GLOBAL_BASE + 20'(REG_IRQ_EN), ErIrqEnable);
+  tb.u_sb.model.reg_write(GLOBAL_BASE + 20'(REG_IRQ_EN), ER_IRQ_ENABLE);
   tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_CMD_STATUS), 32'h0);
   tb.u_drv.wait_init();
   expect_that(tb.u_src.accepted_q.size() == 0, "header accepted headers_before enable");
@@ -111,7 +111,7 @@ task automatic test_egress_reset();
   expect_that(longint'(data) == tb.u_tm.granted, $sformatf(
               "CREDITS %0d after reset, %0d granted since", data, tb.u_tm.granted));
   tb.u_drv.rd_model(GLOBAL_BASE + 20'(REG_IRQ_EN));
-  tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_ID), ErEgressId);
+  tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_ID), ER_EGRESS_ID);
   tb.u_drv.wait_idle();
   tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_STATUS), 32'h3);
   er_watch = 1'b0;
@@ -119,7 +119,7 @@ task automatic test_egress_reset();
   // the program again, the headers left over and fresh ones with a few bad headers
   tb.u_sink.ready_pct = 70;
   u_prog.load_l2l3(1'b0);
-  tb.u_sb.new_program(LatShallow);
+  tb.u_sb.new_program(LATENCY_SHALLOW);
   for (int unsigned i = 0; i < headers_after; i++) send(er_header(1'b1));
   drain();
   check_counters();

@@ -1,10 +1,10 @@
-localparam logic [1:0] EhRespOkay = 2'b00;
-localparam int unsigned EhTables = 10;
-localparam int unsigned EhSettle = 200;
-localparam int unsigned EhWordsAll = STAGING_WORDS;
-localparam int unsigned EhBadCmdStage = 3;
-localparam int unsigned EhBadCmdRow = 5;
-localparam int unsigned EhBadCmdAdRow = 3000;
+localparam logic [1:0] EH_RESP_OKAY = 2'b00;
+localparam int unsigned EH_TABLES = 10;
+localparam int unsigned EH_SETTLE = 200;
+localparam int unsigned EH_WORDS_ALL = STAGING_WORDS;
+localparam int unsigned EH_BAD_CMD_STAGE = 3;
+localparam int unsigned EH_BAD_CMD_ROW = 5;
+localparam int unsigned EH_BAD_CMD_AD_ROW = 3000;
 
 bit          eh_watch = 1'b0;
 bit          eh_short = 1'b0;
@@ -109,7 +109,7 @@ endfunction
 task automatic eh_settle();
   /*verilator no_inline_task*/
   tb.u_drv.wait_cmd_idle();
-  repeat (EhSettle) @(posedge tb.clk);
+  repeat (EH_SETTLE) @(posedge tb.clk);
 endtask
 
 // status, every counter and o_irq against the model
@@ -154,7 +154,7 @@ task automatic eh_write(input logic [19:0] addr, input logic [31:0] data,
   /*verilator no_inline_task*/
   bit okay;
   okay = tb.u_sb.model.reg_okay(addr, 1'b1, strb);
-  tb.u_drv.wr_expect(addr, data, strb, okay ? EhRespOkay : RespSlverr);
+  tb.u_drv.wr_expect(addr, data, strb, okay ? EH_RESP_OKAY : RESP_SLVERR);
   if (!okay) tb.u_sb.model.raise_error(ESRC_BAD_ACCESS);
 endtask
 
@@ -166,8 +166,9 @@ task automatic eh_read(input logic [19:0] addr);
   bit          okay;
   okay = tb.u_sb.model.reg_okay(addr, 1'b0);
   tb.u_axil.read(addr, data, resp);
-  expect_that(resp == (okay ? EhRespOkay : RespSlverr), $sformatf(
-              "read %05h answered %0d, expected %0d", addr, resp, okay ? EhRespOkay : RespSlverr));
+  expect_that(resp == (okay ? EH_RESP_OKAY : RESP_SLVERR), $sformatf(
+              "read %05h answered %0d, expected %0d", addr, resp,
+              okay ? EH_RESP_OKAY : RESP_SLVERR));
   if (!okay) tb.u_sb.model.raise_error(ESRC_BAD_ACCESS);
   else if (tb.u_sb.model.reg_predictable(addr))
     expect_that(data == tb.u_sb.model.reg_read(addr), $sformatf(
@@ -265,7 +266,7 @@ task automatic eh_unclaimed_stage(input int unsigned stage, input int unsigned p
   int unsigned words;
   int unsigned clears;
   clears = eh_short ? 1 : 2;
-  for (int id = 0; id < EhTables; id++) begin
+  for (int id = 0; id < EH_TABLES; id++) begin
     if (eh_short && id % 2 != pass) continue;
     eh_plan(stage, id, pass, rows, past);
     eh_rows_fill(stage, id, rows);
@@ -286,7 +287,7 @@ task automatic eh_unclaimed_stage(input int unsigned stage, input int unsigned p
       end
 
       // staging full of data, so that the zeros of the answer are seen
-      words = (i == 0) ? EhWordsAll : eh_table_words(id);
+      words = (i == 0) ? EH_WORDS_ALL : eh_table_words(id);
       for (int w = 0; w < words; w++) tb.u_drv.staging_write(w, $urandom | 32'h1);
       tb.u_drv.table_read(stage, table_e'(id), 16'(past[i]), words, 1'b0, data);
       eh_unclaimed_sent++;
@@ -315,7 +316,7 @@ task automatic eh_bad_command(input int unsigned op, input int unsigned stage,
   /*verilator no_inline_task*/
   logic [31:0] status;
   tb.u_drv.wr(GLOBAL_BASE + 20'(REG_CMD_ADDR), 32'(addr));
-  tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CMD), eh_cmd(op, stage, tbl), 4'hF, RespSlverr);
+  tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CMD), eh_cmd(op, stage, tbl), 4'hF, RESP_SLVERR);
   tb.u_sb.model.raise_error(ESRC_BAD_CMD);
   tb.u_drv.rd(GLOBAL_BASE + 20'(REG_CMD_STATUS), status);
   expect_that(
@@ -328,31 +329,31 @@ task automatic eh_bad_commands();
   longint slots_before;
   longint flips_before;
   int unsigned rows[$];
-  rows = '{EhBadCmdRow};
+  rows = '{EH_BAD_CMD_ROW};
 
   // rows a mis-decoded command could reach
-  for (int id = 0; id < EhTables; id++) eh_rows_fill(EhBadCmdStage, id, rows);
-  for (int s = 0; s < NUM_STAGES; s++) tb.u_drv.ad_write(s, EhBadCmdAdRow, eh_entry_data(2));
-  for (int w = 0; w < EhWordsAll; w++) tb.u_drv.staging_write(w, $urandom | 32'h1);
+  for (int id = 0; id < EH_TABLES; id++) eh_rows_fill(EH_BAD_CMD_STAGE, id, rows);
+  for (int s = 0; s < NUM_STAGES; s++) tb.u_drv.ad_write(s, EH_BAD_CMD_AD_ROW, eh_entry_data(2));
+  for (int w = 0; w < EH_WORDS_ALL; w++) tb.u_drv.staging_write(w, $urandom | 32'h1);
   eh_settle();
   slots_before = tb.u_sb.ctrl_slots;
   flips_before = tb.u_sb.flips;
 
-  for (int id = 0; id < EhTables; id++) begin
-    eh_bad_command(0, EhBadCmdStage, id, 16'(EhBadCmdRow));
-    eh_bad_command(5, EhBadCmdStage, id, 16'(EhBadCmdRow));
-    eh_bad_command(6, EhBadCmdStage, id, 16'(EhBadCmdRow));
-    eh_bad_command(7, EhBadCmdStage, id, 16'(EhBadCmdRow));
+  for (int id = 0; id < EH_TABLES; id++) begin
+    eh_bad_command(0, EH_BAD_CMD_STAGE, id, 16'(EH_BAD_CMD_ROW));
+    eh_bad_command(5, EH_BAD_CMD_STAGE, id, 16'(EH_BAD_CMD_ROW));
+    eh_bad_command(6, EH_BAD_CMD_STAGE, id, 16'(EH_BAD_CMD_ROW));
+    eh_bad_command(7, EH_BAD_CMD_STAGE, id, 16'(EH_BAD_CMD_ROW));
   end
-  for (int id = EhTables; id < 16; id++) begin
-    eh_bad_command(OP_WRITE, EhBadCmdStage, id, 16'(EhBadCmdRow));
-    eh_bad_command(OP_READ, EhBadCmdStage, id, 16'(EhBadCmdRow));
-    eh_bad_command(OP_READ_CLEAR, EhBadCmdStage, id, 16'(EhBadCmdRow));
+  for (int id = EH_TABLES; id < 16; id++) begin
+    eh_bad_command(OP_WRITE, EH_BAD_CMD_STAGE, id, 16'(EH_BAD_CMD_ROW));
+    eh_bad_command(OP_READ, EH_BAD_CMD_STAGE, id, 16'(EH_BAD_CMD_ROW));
+    eh_bad_command(OP_READ_CLEAR, EH_BAD_CMD_STAGE, id, 16'(EH_BAD_CMD_ROW));
   end
   for (int s = NUM_STAGES; s < 16; s++) begin
-    eh_bad_command(OP_WRITE, s, TBL_ACTION_DATA, 16'(EhBadCmdAdRow));
-    eh_bad_command(OP_READ_CLEAR, s, TBL_ACTION_DATA, 16'(EhBadCmdAdRow));
-    eh_bad_command(OP_READ, s, TBL_COUNTER, 16'(EhBadCmdRow));
+    eh_bad_command(OP_WRITE, s, TBL_ACTION_DATA, 16'(EH_BAD_CMD_AD_ROW));
+    eh_bad_command(OP_READ_CLEAR, s, TBL_ACTION_DATA, 16'(EH_BAD_CMD_AD_ROW));
+    eh_bad_command(OP_READ, s, TBL_COUNTER, 16'(EH_BAD_CMD_ROW));
   end
 
   eh_settle();
@@ -361,8 +362,8 @@ task automatic eh_bad_commands();
               tb.u_sb.ctrl_slots - slots_before,
               tb.u_sb.flips - flips_before
               ));
-  for (int id = 0; id < EhTables; id++) eh_rows_check(EhBadCmdStage, id, rows);
-  rows = '{EhBadCmdAdRow};
+  for (int id = 0; id < EH_TABLES; id++) eh_rows_check(EH_BAD_CMD_STAGE, id, rows);
+  rows = '{EH_BAD_CMD_AD_ROW};
   for (int s = 0; s < NUM_STAGES; s++) eh_rows_check(s, TBL_ACTION_DATA, rows);
   eh_check("bad commands");
 endtask
@@ -705,7 +706,7 @@ task automatic eh_credits_and_headers();
     send(h);
   end
   drain();
-  repeat (EhSettle) @(posedge tb.clk);
+  repeat (EH_SETTLE) @(posedge tb.clk);
   expect_that(tb.u_sb.model.err_count[ESRC_BAD_HDR] == eh_bad_hdr_sent, $sformatf(
               "model counted %0d bad headers, %0d sent",
               tb.u_sb.model.err_count[ESRC_BAD_HDR],
@@ -725,7 +726,7 @@ task automatic eh_raise(input err_source_e source);
       logic [19:0] addr;
       addr = (eh_refusals % 2 == 0) ? GLOBAL_BASE + 20'(REG_CTRL) :
           tb.u_drv.stage_addr(6, SREG_DEPENDENCY);
-      tb.u_drv.wr_expect(addr, ~tb.u_sb.model.reg_read(addr), 4'hF, RespSlverr);
+      tb.u_drv.wr_expect(addr, ~tb.u_sb.model.reg_read(addr), 4'hF, RESP_SLVERR);
       tb.u_drv.rd_model(addr);
       tb.u_sb.model.raise_error(ESRC_REFUSED);
       eh_refusals++;
@@ -765,7 +766,7 @@ task automatic eh_raise(input err_source_e source);
       tb.u_sb.model.raise_error(ESRC_DIGEST_DROP);
     end
     ESRC_BAD_CMD: begin
-      tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CMD), eh_cmd(6, 1, 2), 4'hF, RespSlverr);
+      tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CMD), eh_cmd(6, 1, 2), 4'hF, RESP_SLVERR);
       tb.u_sb.model.raise_error(ESRC_BAD_CMD);
     end
     default: eh_read(GLOBAL_BASE + 20'h044);
@@ -836,8 +837,8 @@ task automatic eh_bad_pair(input int read_lag, input int write_lag, output longi
   logic [31:0] data;
   logic [1:0] rresp;
   logic [1:0] wresp;
-  rresp = RespSlverr;
-  wresp = RespSlverr;
+  rresp = RESP_SLVERR;
+  wresp = RESP_SLVERR;
   read_edge = -1;
   write_edge = -1;
   @(negedge tb.clk);
@@ -864,7 +865,7 @@ task automatic eh_bad_pair(input int read_lag, input int write_lag, output longi
   @(negedge tb.clk);
   if (read_lag >= 0) read_edge = eh_edge_r - base;
   if (write_lag >= 0) write_edge = eh_edge_b - base;
-  expect_that(rresp == RespSlverr && wresp == RespSlverr, $sformatf(
+  expect_that(rresp == RESP_SLVERR && wresp == RESP_SLVERR, $sformatf(
               "read and write of holes answered %0d and %0d", rresp, wresp));
 endtask
 
@@ -899,7 +900,7 @@ task automatic eh_answers_met(output int unsigned met);
   fork
     eh_bad_pair(0, 0, read_edge, write_edge);
     begin
-      while (!(tb.axil_rvalid === 1'b1 && tb.axil_bvalid === 1'b1) && waited < EhSettle) begin
+      while (!(tb.axil_rvalid === 1'b1 && tb.axil_bvalid === 1'b1) && waited < EH_SETTLE) begin
         @(posedge tb.clk);
         waited++;
       end
@@ -907,8 +908,8 @@ task automatic eh_answers_met(output int unsigned met);
       tb.u_axil.ready_pct = 100;
     end
   join
-  expect_that(waited < EhSettle, $sformatf(
-              "a held bad read and bad write were not both answered within %0d clocks", EhSettle));
+  expect_that(waited < EH_SETTLE, $sformatf(
+              "a held bad read and bad write were not both answered within %0d clocks", EH_SETTLE));
   expect_that(
       read_edge == write_edge, $sformatf(
       "held bad read and write taken at edges %0d and %0d, not in one clock", read_edge, write_edge
@@ -935,7 +936,7 @@ task automatic eh_two_at_once();
       end
       tb.u_axil.write(GLOBAL_BASE + 20'h04C, 32'h1, 4'hF, wresp);
     join
-    expect_that(rresp == RespSlverr && wresp == RespSlverr, $sformatf(
+    expect_that(rresp == RESP_SLVERR && wresp == RESP_SLVERR, $sformatf(
                 "read and write of holes answered %0d and %0d", rresp, wresp));
     tb.u_sb.model.raise_error(ESRC_BAD_ACCESS);
     tb.u_sb.model.raise_error(ESRC_BAD_ACCESS);
@@ -968,7 +969,7 @@ task automatic eh_clear_race(input int offset, input int handshake_lag,
   while (tb.cycle < write_call) @(negedge tb.clk);
   tb.u_axil.write(GLOBAL_BASE + 20'(reg_offset), 32'(1 << ESRC_CREDIT_OVF), 4'hF, resp);
   repeat (20) @(posedge tb.clk);
-  lined_up = resp == EhRespOkay && (eh_edge_aw > eh_edge_w ? eh_edge_aw : eh_edge_w) ==
+  lined_up = resp == EH_RESP_OKAY && (eh_edge_aw > eh_edge_w ? eh_edge_aw : eh_edge_w) ==
       write_call + handshake_lag && eh_edge_credit == write_call + handshake_lag + offset;
   if (!lined_up)
     $display(
@@ -1083,13 +1084,13 @@ task automatic eh_saturation();
       logic [31:0] data;
       logic [ 1:0] resp;
       tb.u_axil.read(GLOBAL_BASE + 20'h050, data, resp);
-      if (resp != RespSlverr) expect_that(1'b0, $sformatf("hole read %0d answered %0d", i, resp));
+      if (resp != RESP_SLVERR) expect_that(1'b0, $sformatf("hole read %0d answered %0d", i, resp));
       tb.u_sb.model.raise_error(ESRC_BAD_ACCESS);
     end
     for (int i = 0; i < writes; i++) begin
       logic [1:0] resp;
       tb.u_axil.write(GLOBAL_BASE + 20'h054, 32'(i), 4'hF, resp);
-      if (resp != RespSlverr) expect_that(1'b0, $sformatf("hole write %0d answered %0d", i, resp));
+      if (resp != RESP_SLVERR) expect_that(1'b0, $sformatf("hole write %0d answered %0d", i, resp));
       tb.u_sb.model.raise_error(ESRC_BAD_ACCESS);
     end
   join
@@ -1115,7 +1116,7 @@ task automatic test_error_handling();
   eh_check("after reset");
   eh_read(GLOBAL_BASE + 20'(EREG_CLEAR));
   u_prog.load_l2l3(1'b0);
-  tb.u_sb.new_program(LatShallow);
+  tb.u_sb.new_program(LATENCY_SHALLOW);
   eh_check("program loaded");
 
   // under traffic

@@ -13,8 +13,8 @@ typedef struct {
 } fo_cand_t;
 
 // clocks of hand-off before the write is issued and after its answer
-localparam int unsigned FoLead = 170;
-localparam int unsigned FoTrail = 20;
+localparam int unsigned FO_LEAD = 170;
+localparam int unsigned FO_TRAIL = 20;
 
 bit          fo_active = 1'b0;
 fo_reg_e     fo_reg;
@@ -105,14 +105,14 @@ task automatic fo_change(input fo_reg_e which, input logic [19:0] addr, input bi
   fo_old = fo_model_value();
   fo_new = model_value;
   tb.u_sb.hand_off = 1'b1;
-  repeat (FoLead) @(posedge tb.clk);
+  repeat (FO_LEAD) @(posedge tb.clk);
   issued = tb.cycle;
   tb.u_drv.wr(addr, reg_value);
   expect_that(fo_model_value() == fo_new, $sformatf("model holds %08h after the write of %08h",
               fo_model_value(), fo_new));
   $display("test: register %0d from %08h to %08h, written from clock %0d to %0d", which, fo_old,
            fo_new, issued, tb.cycle);
-  repeat (FoTrail) @(posedge tb.clk);
+  repeat (FO_TRAIL) @(posedge tb.clk);
   @(negedge tb.clk);
   tb.u_sb.hand_off = 1'b0;
   repeat (300) @(posedge tb.clk);
@@ -125,7 +125,7 @@ task automatic test_ring_free_order();
   fo_active = 1'b1;
   start(512, 100, 4, 0, 100);
   u_prog.load_l2l3(1'b0);
-  tb.u_sb.new_program(LatShallow);
+  tb.u_sb.new_program(LATENCY_SHALLOW);
   parser_cfg = 32'(tb.u_sb.model.parser_cfg);
   field = tb.u_sb.model.digest_field[0][0];
   send_n(4000);

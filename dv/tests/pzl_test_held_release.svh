@@ -1,8 +1,8 @@
-localparam int unsigned HrStage = 6;
-localparam int HrFirstOffset = -4;
-localparam int HrLastOffset = 3;
-localparam int unsigned HrRingDelay = 17;
-localparam int unsigned HrHeaders = 20;
+localparam int unsigned HR_STAGE = 6;
+localparam int HR_FIRST_OFFSET = -4;
+localparam int HR_LAST_OFFSET = 3;
+localparam int unsigned HR_RING_DELAY = 17;
+localparam int unsigned HR_HEADERS = 20;
 
 logic        [11:0] hr_regs          [$] = '{SREG_TERN_RANGE, SREG_NEXT_TABLE, SREG_SALU + 12'h07C};
 
@@ -69,11 +69,11 @@ function automatic void hr_sends(input longint release_clock, input longint targ
   if (target <= release_clock) begin
     read_send  = target;
     write_send = release_clock;
-    if (write_send < read_send + HrRingDelay) write_send = read_send + HrRingDelay;
+    if (write_send < read_send + HR_RING_DELAY) write_send = read_send + HR_RING_DELAY;
   end else begin
     write_send = release_clock;
     read_send  = target;
-    if (read_send < write_send + HrRingDelay) read_send = write_send + HrRingDelay;
+    if (read_send < write_send + HR_RING_DELAY) read_send = write_send + HR_RING_DELAY;
   end
 endfunction
 
@@ -105,15 +105,15 @@ task automatic hr_trial(input logic [11:0] offset, input int read_offset);
   string              name;
   if (read_offset < 0) name = $sformatf("%s, read at R-%0d", hr_reg_name(offset), -read_offset);
   else name = $sformatf("%s, read at R+%0d", hr_reg_name(offset), read_offset);
-  addr = tb.u_drv.stage_addr(HrStage, offset);
+  addr = tb.u_drv.stage_addr(HR_STAGE, offset);
 
   // shadow that the flip makes active
-  tb.u_drv.stage_write(HrStage, offset, hr_next_value());
+  tb.u_drv.stage_write(HR_STAGE, offset, hr_next_value());
   before_flip = tb.u_sb.model.reg_read(addr);
   held_value  = hr_next_value();
 
   // flip of the stage, its response clock B
-  tb.u_drv.wr(GLOBAL_BASE + 20'(REG_CMD_ADDR), 32'(1 << HrStage));
+  tb.u_drv.wr(GLOBAL_BASE + 20'(REG_CMD_ADDR), 32'(1 << HR_STAGE));
   slots_seen   = sp_ctrl_clocks.size();
   flips_before = tb.u_sb.flips;
   @(negedge tb.clk);
@@ -124,7 +124,7 @@ task automatic hr_trial(input logic [11:0] offset, input int read_offset);
   sp_b_track = 1'b0;
   cmd_check = (sp_aw_clock > sp_w_clock) ? sp_aw_clock : sp_w_clock;
   cmd_response = sp_r;
-  tb.u_drv.active_bank[HrStage] = !tb.u_drv.active_bank[HrStage];
+  tb.u_drv.active_bank[HR_STAGE] = !tb.u_drv.active_bank[HR_STAGE];
 
   // new shadow written at once, held by the flip
   sp_r = -1;
@@ -132,14 +132,14 @@ task automatic hr_trial(input logic [11:0] offset, input int read_offset);
   write_done = 1'b0;
   fork
     begin
-      tb.u_drv.stage_write(HrStage, offset, held_value);
+      tb.u_drv.stage_write(HR_STAGE, offset, held_value);
       write_done = 1'b1;
     end
   join_none
 
   sp_slot_clock(slots_seen, slot);
   sp_flip_clock.push_back(slot);
-  sp_flip_mask.push_back(12'(1 << HrStage));
+  sp_flip_mask.push_back(12'(1 << HR_STAGE));
   release_clock = slot + hr_latency - 6;
   target = release_clock + read_offset;
   hr_check(cmd_response == cmd_check + 1 && slot == cmd_response + 1, $sformatf(
@@ -176,24 +176,24 @@ task automatic hr_trial(input logic [11:0] offset, input int read_offset);
   if (write_send != release_clock) hr_behind++;
   hr_check(before_flip != after_flip && after_flip != written && before_flip != written, $sformatf(
            "%s: values %08h, %08h and %08h not distinct", name, before_flip, after_flip, written));
-  hr_check(write_check < release_clock - HrRingDelay, $sformatf(
+  hr_check(write_check < release_clock - HR_RING_DELAY, $sformatf(
            "%s: shadow write checked in clock %0d, release in %0d", name, write_check, release_clock
            ));
   hr_check(ar == target, $sformatf("%s: read handshake in clock %0d, aimed at %0d", name, ar, target
            ));
   hr_check(resp == 2'b00, $sformatf("%s: read answered %0d", name, resp));
-  hr_check(read_response == read_send + HrRingDelay, $sformatf(
+  hr_check(read_response == read_send + HR_RING_DELAY, $sformatf(
            "%s: read response in clock %0d, rule gives %0d (sent in %0d)",
            name,
            read_response,
-           read_send + HrRingDelay,
+           read_send + HR_RING_DELAY,
            read_send
            ));
-  hr_check(write_response == write_send + HrRingDelay, $sformatf(
+  hr_check(write_response == write_send + HR_RING_DELAY, $sformatf(
            "%s: write response in clock %0d, rule gives %0d (sent in %0d, release in %0d)",
            name,
            write_response,
-           write_send + HrRingDelay,
+           write_send + HR_RING_DELAY,
            write_send,
            release_clock
            ));
@@ -254,11 +254,11 @@ task automatic test_held_release();
       ));
 
   foreach (hr_regs[i])
-    for (int read_offset = HrFirstOffset; read_offset <= HrLastOffset; read_offset++)
+    for (int read_offset = HR_FIRST_OFFSET; read_offset <= HR_LAST_OFFSET; read_offset++)
       hr_trial(hr_regs[i], read_offset);
 
   // headers behind the flips carry the banks they left
-  for (int i = 0; i < HrHeaders; i++) send(u_prog.mixed_packet());
+  for (int i = 0; i < HR_HEADERS; i++) send(u_prog.mixed_packet());
   drain();
   @(negedge tb.clk);
   sp_watch = 1'b0;
@@ -268,15 +268,16 @@ task automatic test_held_release();
   $display(
       "test: reads before the release returned the shadow before the flip %0d times, after it %0d times",
       hr_early_old, hr_early_new);
-  expect_that(hr_trials == hr_regs.size() * (HrLastOffset - HrFirstOffset + 1), "trials missing");
+  expect_that(hr_trials == hr_regs.size() * (HR_LAST_OFFSET - HR_FIRST_OFFSET + 1),
+              "trials missing");
   expect_that(hr_bad == 0, $sformatf("%0d trial checks against the rules", hr_bad));
   expect_that(sp_ctrl_clocks.size() == sp_cmds, $sformatf(
               "%0d clocks with o_hdr_ready low, %0d flip slots sent", sp_ctrl_clocks.size(), sp_cmds
               ));
-  expect_that(sp_bank_bad == 0 && sp_bank_checked == HrHeaders + 1, $sformatf(
+  expect_that(sp_bank_bad == 0 && sp_bank_checked == HR_HEADERS + 1, $sformatf(
               "%0d of %0d bank fields against the flips", sp_bank_bad, sp_bank_checked));
   check_counters();
-  finish(HrHeaders + 1);
+  finish(HR_HEADERS + 1);
 endtask
 
 task automatic dispatch_held_release(input string name, output bit found);

@@ -4,7 +4,7 @@ typedef bit [PHV_BITS-1:0] phv_bits_t;
 typedef bit [NUM_CONT-1:0] phv_valid_t;
 typedef int unsigned sel_list_t[$];
 
-localparam int unsigned MissAdRow = 300;
+localparam int unsigned MISS_AD_ROW = 300;
 
 // containers seen at the TM port, each allowed one of two values
 typedef struct {
@@ -111,8 +111,8 @@ endtask
 
 // ternary
 
-localparam int unsigned TagFirst = W_BASE + 36;
-localparam int unsigned TernPool = 12;
+localparam int unsigned TAG_FIRST = W_BASE + 36;
+localparam int unsigned TERN_POOL = 12;
 
 match_kind_e  tt_kind             [NUM_STAGES];
 int unsigned  tt_len              [NUM_STAGES];
@@ -278,12 +278,12 @@ function automatic obs_expect_t tt_expect(pkt_desc_t d);
           tt_count_bytes[n] += d.pkt_len;
         end
       end else begin
-        tag  = u_mprog.tag_value(k, MissAdRow, 0);
+        tag  = u_mprog.tag_value(k, MISS_AD_ROW, 0);
         next = tt_miss_next[k];
         if (tt_kind[k] == MATCH_TERNARY) cov_tern_miss[k]++;
       end
     end
-    obs_allow(e, TagFirst + k, tag, tag);
+    obs_allow(e, TAG_FIRST + k, tag, tag);
   end
   return e;
 endfunction
@@ -293,9 +293,9 @@ function automatic pkt_desc_t tt_packet_desc();
   int unsigned pick;
   pick = $urandom_range(99, 0);
   if (pick < 70) begin
-    d = tt_pool[$urandom_range(TernPool-1, 0)];
+    d = tt_pool[$urandom_range(TERN_POOL-1, 0)];
   end else if (pick < 92) begin
-    d = tt_pool[$urandom_range(TernPool-1, 0)];
+    d = tt_pool[$urandom_range(TERN_POOL-1, 0)];
     case ($urandom_range(
         5, 0
     ))
@@ -337,7 +337,7 @@ task automatic tt_unchained_entries(input int unsigned stage, input int unsigned
     index = (n == 0) ? 0 : (n == 1) ? 255 : $urandom_range(TERN_ENTRIES - 1, 0);
     if (used.exists(index)) continue;
     used[index] = 1'b1;
-    u_mprog.parsed_phv(tt_pool[$urandom_range(TernPool-1, 0)], data, valid);
+    u_mprog.parsed_phv(tt_pool[$urandom_range(TERN_POOL-1, 0)], data, valid);
     key = u_mprog.key_of(data, tt_sel[stage], tt_len[stage]);
     e.mask = u_mprog.random_mask(key_bytes);
     if (next_en) e.mask[8*(key_bytes-1)+:8] = 8'hFF;
@@ -376,10 +376,10 @@ task automatic tt_chained_entries(input int unsigned stage, input int unsigned c
     used[pair] = 1'b1;
     written.push_back(pair);
     pick = $urandom_range(99, 0);
-    u_mprog.parsed_phv(tt_pool[$urandom_range(TernPool-1, 0)], data, valid);
+    u_mprog.parsed_phv(tt_pool[$urandom_range(TERN_POOL-1, 0)], data, valid);
     lo_key = u_mprog.key_of(data, tt_sel[stage], tt_len[stage]);
     if (pick >= 60 && pick < 80)
-      u_mprog.parsed_phv(tt_pool[$urandom_range(TernPool-1, 0)], data, valid);
+      u_mprog.parsed_phv(tt_pool[$urandom_range(TERN_POOL-1, 0)], data, valid);
     hi_key = u_mprog.key_of(data, tt_sel[stage], tt_len[stage]);
     p.lo_mask = u_mprog.random_mask(TERN_HALF_BYTES);
     p.lo_value = u_mprog.value_for(lo_key[TERN_W-1:0], p.lo_mask);
@@ -477,7 +477,7 @@ task automatic tt_program();
 
   // stage registers, one flip
   for (int k = 0; k < NUM_STAGES; k++) begin
-    u_mprog.stage_setup(k, 1'b1, tt_kind[k], tt_hit_next[k], tt_miss_next[k], 0, MissAdRow,
+    u_mprog.stage_setup(k, 1'b1, tt_kind[k], tt_hit_next[k], tt_miss_next[k], 0, MISS_AD_ROW,
                         7000 + k);
     if (tt_kind[k] == MATCH_TERNARY || tt_kind[k] == MATCH_EXACT_TERNARY)
       u_mprog.tern_select(k, tt_sel[k], tt_len[k]);
@@ -493,8 +493,8 @@ task automatic tt_program();
 
   // instructions and the miss rows
   for (int k = 0; k < NUM_STAGES; k++) begin
-    for (int a = 0; a < 8; a++) u_mprog.tag_instr(k, a, TagFirst + k);
-    u_mprog.ad_tags(k, MissAdRow);
+    for (int a = 0; a < 8; a++) u_mprog.tag_instr(k, a, TAG_FIRST + k);
+    u_mprog.ad_tags(k, MISS_AD_ROW);
   end
 
   // entries
@@ -611,12 +611,12 @@ task automatic test_ternary();
   u_prog.load_parser();
   begin
     int unsigned conts[$];
-    for (int k = 0; k < NUM_STAGES; k++) conts.push_back(TagFirst + k);
+    for (int k = 0; k < NUM_STAGES; k++) conts.push_back(TAG_FIRST + k);
     conts = {conts, cw(2), cw(3), ch(8), ch(9)};
     u_mprog.load_observe(conts);
   end
   tt_pool.delete();
-  for (int i = 0; i < TernPool; i++) tt_pool.push_back(u_mprog.plain_flow());
+  for (int i = 0; i < TERN_POOL; i++) tt_pool.push_back(u_mprog.plain_flow());
   tt_program();
   enable_ingress(1'b0, 0);
   begin
@@ -744,14 +744,14 @@ endtask
 
 // ternary commits under full traffic
 
-localparam bit [31:0] CmIpA = 32'hC0A8_010A;
-localparam bit [31:0] CmIpB = 32'hC0A8_0214;
-localparam bit [31:0] CmIpC = 32'hC0A8_031E;
-localparam bit [31:0] CmDstA = 32'h0A01_0001;
-localparam bit [31:0] CmDstB = 32'h0A02_0002;
-localparam int unsigned CmUnchained[2] = '{0, 6};
-localparam int unsigned CmChained[2] = '{3, 9};
-localparam int unsigned CmRows[5] = '{2, 5, 6, 9, 255};
+localparam bit [31:0] CM_IP_A = 32'hC0A8_010A;
+localparam bit [31:0] CM_IP_B = 32'hC0A8_0214;
+localparam bit [31:0] CM_IP_C = 32'hC0A8_031E;
+localparam bit [31:0] CM_DST_A = 32'h0A01_0001;
+localparam bit [31:0] CM_DST_B = 32'h0A02_0002;
+localparam int unsigned CM_UNCHAINED[2] = '{0, 6};
+localparam int unsigned CM_CHAINED[2] = '{3, 9};
+localparam int unsigned CM_ROWS[5] = '{2, 5, 6, 9, 255};
 
 sel_list_t   cm_sel;
 tern_entry_t cm_entry  [         2];
@@ -784,43 +784,43 @@ function automatic obs_expect_t cm_expect(pkt_desc_t d);
   bit dst_in_8;
   in_16 = d.src_ip[31:16] == 16'hC0A8;
   dst_in_8 = d.dst_ip[31:24] == 8'h0A;
-  foreach (CmUnchained[i]) begin
-    int unsigned k = CmUnchained[i];
+  foreach (CM_UNCHAINED[i]) begin
+    int unsigned k = CM_UNCHAINED[i];
     bit [31:0] t0;
     bit [31:0] t1;
-    if (d.src_ip == CmIpC) begin
+    if (d.src_ip == CM_IP_C) begin
       t0 = u_mprog.tag_value(k, 2, 4);
       t1 = t0;
     end else if (in_16) begin
       t0 = u_mprog.tag_value(k, 9, 3);
       t1 = t0;
-      if (d.proto == 8'd17 && d.src_ip == CmIpA) t1 = u_mprog.tag_value(k, 5, 1);
-      if (d.proto == 8'd17 && d.src_ip == CmIpB) t1 = u_mprog.tag_value(k, 6, 2);
+      if (d.proto == 8'd17 && d.src_ip == CM_IP_A) t1 = u_mprog.tag_value(k, 5, 1);
+      if (d.proto == 8'd17 && d.src_ip == CM_IP_B) t1 = u_mprog.tag_value(k, 6, 2);
     end else begin
       t0 = u_mprog.tag_value(k, 255, 5);
       t1 = t0;
     end
-    obs_allow(e, TagFirst + k, t0, t1);
+    obs_allow(e, TAG_FIRST + k, t0, t1);
   end
-  foreach (CmChained[i]) begin
-    int unsigned k = CmChained[i];
+  foreach (CM_CHAINED[i]) begin
+    int unsigned k = CM_CHAINED[i];
     bit [31:0] t0;
     bit [31:0] t1;
-    if (d.src_ip == CmIpC) begin
+    if (d.src_ip == CM_IP_C) begin
       t0 = u_mprog.tag_value(k, 2, 4);
       t1 = t0;
     end else if (in_16 && dst_in_8) begin
       t0 = u_mprog.tag_value(k, 9, 3);
       t1 = t0;
-      if (d.proto == 8'd17 && d.src_ip == CmIpA && d.dst_ip == CmDstA)
+      if (d.proto == 8'd17 && d.src_ip == CM_IP_A && d.dst_ip == CM_DST_A)
         t1 = u_mprog.tag_value(k, 5, 1);
-      if (d.proto == 8'd17 && d.src_ip == CmIpB && d.dst_ip == CmDstB)
+      if (d.proto == 8'd17 && d.src_ip == CM_IP_B && d.dst_ip == CM_DST_B)
         t1 = u_mprog.tag_value(k, 6, 2);
     end else begin
       t0 = u_mprog.tag_value(k, 255, 5);
       t1 = t0;
     end
-    obs_allow(e, TagFirst + k, t0, t1);
+    obs_allow(e, TAG_FIRST + k, t0, t1);
   end
   return e;
 endfunction
@@ -831,14 +831,14 @@ function automatic pkt_desc_t cm_packet_desc();
   d = u_mprog.plain_flow();
   d.proto = ($urandom_range(99, 0) < 90) ? 8'd17 : 8'd6;
   pick = $urandom_range(99, 0);
-  if (pick < 35) d.src_ip = CmIpA;
-  else if (pick < 70) d.src_ip = CmIpB;
-  else if (pick < 80) d.src_ip = CmIpC;
+  if (pick < 35) d.src_ip = CM_IP_A;
+  else if (pick < 70) d.src_ip = CM_IP_B;
+  else if (pick < 80) d.src_ip = CM_IP_C;
   else if (pick < 90) d.src_ip = {16'hC0A8, 16'($urandom)};
   else d.src_ip = {16'hAC10, 16'($urandom)};
   pick = $urandom_range(99, 0);
-  if (pick < 40) d.dst_ip = CmDstA;
-  else if (pick < 80) d.dst_ip = CmDstB;
+  if (pick < 40) d.dst_ip = CM_DST_A;
+  else if (pick < 80) d.dst_ip = CM_DST_B;
   else if (pick < 90) d.dst_ip = {8'h0A, 24'($urandom)};
   else d.dst_ip = {8'hAC, 24'($urandom)};
   return d;
@@ -859,11 +859,11 @@ task automatic cm_program();
   for (int k = 0; k < NUM_STAGES; k++) begin
     bit chained;
     bit target;
-    chained = k == CmChained[0] || k == CmChained[1];
-    target  = chained || k == CmUnchained[0] || k == CmUnchained[1];
+    chained = k == CM_CHAINED[0] || k == CM_CHAINED[1];
+    target  = chained || k == CM_UNCHAINED[0] || k == CM_UNCHAINED[1];
     u_mprog.stage_setup(k, 1'b1, target ? MATCH_TERNARY : MATCH_KEYLESS,
                         (k == 11) ? TABLE_END : k + 1, (k == 11) ? TABLE_END : k + 1, 0,
-                        MissAdRow, 0);
+                        MISS_AD_ROW, 0);
     if (target) begin
       u_mprog.stage_put(k, SREG_TERN_KEY, chained ? 40 : 20);
       for (int j = 0; j < (chained ? 24 : 5); j++) begin
@@ -873,12 +873,12 @@ task automatic cm_program();
   end
   tb.u_drv.flip(12'hFFF);
   for (int k = 0; k < NUM_STAGES; k++) begin
-    u_mprog.tag_instr(k, 0, TagFirst + k);
-    u_mprog.ad_tags(k, MissAdRow);
+    u_mprog.tag_instr(k, 0, TAG_FIRST + k);
+    u_mprog.ad_tags(k, MISS_AD_ROW);
   end
 
   // target versions: A match_count source A with UDP, B source B; chained also needs the destination
-  key = cm_key(CmIpA, CmDstA, 8'd17);
+  key = cm_key(CM_IP_A, CM_DST_A, 8'd17);
   cm_entry[0].mask = u_mprog.byte_mask(0, 5);
   cm_entry[0].value = key[TERN_W-1:0] & cm_entry[0].mask;
   cm_entry[0].act = cm_action(1, 5);
@@ -887,7 +887,7 @@ task automatic cm_program();
   cm_pair[0].hi_mask = u_mprog.byte_mask(0, 4);
   cm_pair[0].hi_value = key[TERN_KEY_W-1:TERN_W] & cm_pair[0].hi_mask;
   cm_pair[0].act = cm_entry[0].act;
-  key = cm_key(CmIpB, CmDstB, 8'd17);
+  key = cm_key(CM_IP_B, CM_DST_B, 8'd17);
   cm_entry[1].mask = cm_entry[0].mask;
   cm_entry[1].value = key[TERN_W-1:0] & cm_entry[1].mask;
   cm_entry[1].act = cm_action(2, 6);
@@ -897,9 +897,9 @@ task automatic cm_program();
   cm_pair[1].hi_value = key[TERN_KEY_W-1:TERN_W] & cm_pair[1].hi_mask;
   cm_pair[1].act = cm_entry[1].act;
 
-  foreach (CmUnchained[i]) begin
-    int unsigned k = CmUnchained[i];
-    key = cm_key(CmIpC, 0, 0);
+  foreach (CM_UNCHAINED[i]) begin
+    int unsigned k = CM_UNCHAINED[i];
+    key = cm_key(CM_IP_C, 0, 0);
     e.mask = u_mprog.byte_mask(0, 4);
     e.value = key[TERN_W-1:0] & e.mask;
     e.act = cm_action(4, 2);
@@ -915,16 +915,16 @@ task automatic cm_program();
     u_mprog.tern_write(k, 255, e);
     cm_version[k] = 1'b0;
   end
-  foreach (CmChained[i]) begin
-    int unsigned k = CmChained[i];
-    key = cm_key(CmIpC, 0, 0);
+  foreach (CM_CHAINED[i]) begin
+    int unsigned k = CM_CHAINED[i];
+    key = cm_key(CM_IP_C, 0, 0);
     p = '0;
     p.lo_mask = u_mprog.byte_mask(0, 4);
     p.lo_value = key[TERN_W-1:0] & p.lo_mask;
     p.act = cm_action(4, 2);
     u_mprog.tern_pair_write(k, 1, p);
     u_mprog.tern_pair_write(k, 2, cm_pair[0]);
-    key = cm_key(CmIpC, CmDstA, 0);
+    key = cm_key(CM_IP_C, CM_DST_A, 0);
     p.lo_mask = u_mprog.byte_mask(0, 2);
     p.lo_value = key[TERN_W-1:0] & p.lo_mask;
     p.hi_mask = u_mprog.byte_mask(0, 1);
@@ -937,9 +937,9 @@ task automatic cm_program();
     cm_version[k] = 1'b0;
   end
   for (int k = 0; k < NUM_STAGES; k++) begin
-    if (k == CmUnchained[0] || k == CmUnchained[1] || k == CmChained[0] || k == CmChained[1]) begin
-      for (int a = 1; a <= 5; a++) u_mprog.tag_instr(k, a, TagFirst + k);
-      foreach (CmRows[i]) u_mprog.ad_tags(k, CmRows[i]);
+    if (k == CM_UNCHAINED[0] || k == CM_UNCHAINED[1] || k == CM_CHAINED[0] || k == CM_CHAINED[1]) begin
+      for (int a = 1; a <= 5; a++) u_mprog.tag_instr(k, a, TAG_FIRST + k);
+      foreach (CM_ROWS[i]) u_mprog.ad_tags(k, CM_ROWS[i]);
     end
   end
 endtask
@@ -948,7 +948,7 @@ endtask
 task automatic cm_commit(input int unsigned stage);
   /*verilator no_inline_task*/
   bit chained;
-  chained = stage == CmChained[0] || stage == CmChained[1];
+  chained = stage == CM_CHAINED[0] || stage == CM_CHAINED[1];
   cm_version[stage] = !cm_version[stage];
   if (chained) u_mprog.tern_pair_write(stage, 2, cm_pair[cm_version[stage]]);
   else u_mprog.tern_write(stage, 5, cm_entry[cm_version[stage]]);
@@ -974,7 +974,7 @@ task automatic test_ternary_commit();
   u_prog.load_parser();
   begin
     int unsigned conts[$];
-    for (int k = 0; k < NUM_STAGES; k++) conts.push_back(TagFirst + k);
+    for (int k = 0; k < NUM_STAGES; k++) conts.push_back(TAG_FIRST + k);
     u_mprog.load_observe(conts);
   end
   cm_program();
@@ -986,11 +986,11 @@ task automatic test_ternary_commit();
   end
 
   // unchained targets, then chained, then all four in turn, the last ones with every staging word
-  for (int i = 0; i < 120; i++) order.push_back(CmUnchained[i%2]);
-  for (int i = 0; i < 120; i++) order.push_back(CmChained[i%2]);
+  for (int i = 0; i < 120; i++) order.push_back(CM_UNCHAINED[i%2]);
+  for (int i = 0; i < 120; i++) order.push_back(CM_CHAINED[i%2]);
   full_from = 304;
   for (int i = 0; i < 128; i++)
-    order.push_back(i % 2 ? CmChained[(i/2)%2] : CmUnchained[(i/2)%2]);
+    order.push_back(i % 2 ? CM_CHAINED[(i/2)%2] : CM_UNCHAINED[(i/2)%2]);
 
   feeding = 1'b1;
   fork
@@ -1037,8 +1037,8 @@ task automatic test_ternary_commit();
   drain();
 
   // the last version of each target reads back
-  foreach (CmUnchained[i]) u_mprog.tern_read_check(CmUnchained[i], 5);
-  foreach (CmChained[i]) u_mprog.tern_pair_read_check(CmChained[i], 2);
+  foreach (CM_UNCHAINED[i]) u_mprog.tern_read_check(CM_UNCHAINED[i], 5);
+  foreach (CM_CHAINED[i]) u_mprog.tern_pair_read_check(CM_CHAINED[i], 2);
 
   rate = real'(last_cycle - first_cycle) / real'(order.size());
   full_rate = real'(last_cycle - full_cycle) / real'(order.size() - full_from);
@@ -1060,10 +1060,10 @@ endtask
 
 // gateway
 
-localparam int unsigned GwStages = 6;
-localparam int unsigned GwRan = H_BASE + 40;
-localparam int unsigned GwBitOne = H_BASE + 52;
-localparam int unsigned GwBitZero = H_BASE + 64;
+localparam int unsigned GW_STAGES = 6;
+localparam int unsigned GW_RAN = H_BASE + 40;
+localparam int unsigned GW_BIT_ONE = H_BASE + 52;
+localparam int unsigned GW_BIT_ZERO = H_BASE + 64;
 
 gw_cfg_t gw_cfg           [NUM_STAGES];
 longint  gw_op_true       [         8];
@@ -1084,7 +1084,7 @@ function automatic gw_cmp_t gw_random_cmp(int unsigned stage, int unsigned op);
   if (pattern == 3 && stage == 0) pattern = 0;
   if (op == GW_VALID) begin
     int unsigned conts[5] = '{ch(8), cw(3), 230, cb(60), 0};
-    conts[4] = (stage == 0) ? ch(9) : GwRan + $urandom_range(stage - 1, 0);
+    conts[4] = (stage == 0) ? ch(9) : GW_RAN + $urandom_range(stage - 1, 0);
     c.a_sel  = cont_idx_t'(conts[$urandom_range(4, 0)]);
     return c;
   end
@@ -1096,7 +1096,7 @@ function automatic gw_cmp_t gw_random_cmp(int unsigned stage, int unsigned op);
     end
     1: begin
       c.a_sel = cw(3);
-      c.constant = tt_pool[$urandom_range(TernPool-1, 0)].dst_ip;
+      c.constant = tt_pool[$urandom_range(TERN_POOL-1, 0)].dst_ip;
       case ($urandom_range(
           2, 0
       ))
@@ -1113,7 +1113,7 @@ function automatic gw_cmp_t gw_random_cmp(int unsigned stage, int unsigned op);
     end
     3: begin
       int unsigned j = $urandom_range(stage - 1, 0);
-      c.a_sel = GwRan + j;
+      c.a_sel = GW_RAN + j;
       c.constant = 32'h100 + j;
       c.mask = 32'h0000_FFFF;
     end
@@ -1188,7 +1188,7 @@ function automatic obs_expect_t gw_expect(pkt_desc_t d);
     if (next == k) begin
       bit [1:0] outcome;
       outcome = 2'd0;
-      if (k < GwStages && gw_cfg[k].enable) begin
+      if (k < GW_STAGES && gw_cfg[k].enable) begin
         int unsigned row;
         row = 0;
         for (int c = 0; c < GW_CMPS; c++) begin
@@ -1203,21 +1203,21 @@ function automatic obs_expect_t gw_expect(pkt_desc_t d);
         end
         outcome = gw_cfg[k].table_bits[row];
         gw_outcomes[outcome]++;
-      end else if (k < GwStages) begin
+      end else if (k < GW_STAGES) begin
         gw_disabled_runs++;
       end
       if (outcome[1]) begin
         next = gw_cfg[k].skip_next;
         gw_skip_runs++;
       end else begin
-        u_mprog.put_cont(data, GwRan + k, 32'h100 + k);
-        valid[GwRan+k] = 1'b1;
+        u_mprog.put_cont(data, GW_RAN + k, 32'h100 + k);
+        valid[GW_RAN+k] = 1'b1;
         if (outcome[0]) begin
-          u_mprog.put_cont(data, GwBitOne + k, 32'h200 + k);
-          valid[GwBitOne+k] = 1'b1;
+          u_mprog.put_cont(data, GW_BIT_ONE + k, 32'h200 + k);
+          valid[GW_BIT_ONE+k] = 1'b1;
         end else begin
-          u_mprog.put_cont(data, GwBitZero + k, 32'h300 + k);
-          valid[GwBitZero+k] = 1'b1;
+          u_mprog.put_cont(data, GW_BIT_ZERO + k, 32'h300 + k);
+          valid[GW_BIT_ZERO+k] = 1'b1;
         end
         next = (k == 11) ? TABLE_END : k + 1;
         gw_ran_pkts[k]++;
@@ -1226,11 +1226,12 @@ function automatic obs_expect_t gw_expect(pkt_desc_t d);
     end
   end
   for (int k = 0; k < NUM_STAGES; k++) begin
-    obs_allow(e, GwRan + k, u_mprog.get_cont(data, GwRan + k), u_mprog.get_cont(data, GwRan + k));
-    obs_allow(e, GwBitOne + k, u_mprog.get_cont(data, GwBitOne + k), u_mprog.get_cont(
-              data, GwBitOne + k));
-    obs_allow(e, GwBitZero + k, u_mprog.get_cont(data, GwBitZero + k), u_mprog.get_cont(
-              data, GwBitZero + k));
+    obs_allow(e, GW_RAN + k, u_mprog.get_cont(data, GW_RAN + k), u_mprog.get_cont(data, GW_RAN + k
+              ));
+    obs_allow(e, GW_BIT_ONE + k, u_mprog.get_cont(data, GW_BIT_ONE + k), u_mprog.get_cont(
+              data, GW_BIT_ONE + k));
+    obs_allow(e, GW_BIT_ZERO + k, u_mprog.get_cont(data, GW_BIT_ZERO + k), u_mprog.get_cont(
+              data, GW_BIT_ZERO + k));
   end
   return e;
 endfunction
@@ -1254,11 +1255,12 @@ task automatic test_gateway();
   u_prog.load_parser();
   begin
     int unsigned conts[$];
-    for (int k = 0; k < NUM_STAGES; k++) conts = {conts, GwRan + k, GwBitOne + k, GwBitZero + k};
+    for (int k = 0; k < NUM_STAGES; k++)
+    conts = {conts, GW_RAN + k, GW_BIT_ONE + k, GW_BIT_ZERO + k};
     u_mprog.load_observe(conts);
   end
   tt_pool.delete();
-  for (int i = 0; i < TernPool; i++) tt_pool.push_back(u_mprog.plain_flow());
+  for (int i = 0; i < TERN_POOL; i++) tt_pool.push_back(u_mprog.plain_flow());
 
   // keyless stages in both banks; each run writes its containers and counts
   foreach (map[a]) map[a] = '0;
@@ -1267,23 +1269,23 @@ task automatic test_gateway();
     for (int k = 0; k < NUM_STAGES; k++) begin
       u_mprog.stage_setup(k, 1'b1, MATCH_KEYLESS, (k == 11) ? TABLE_END : k + 1,
                           (k == 11) ? TABLE_END : k + 1, 0, 0, 50 + k);
-      if (k < GwStages) u_mprog.action_map(k, map);
+      if (k < GW_STAGES) u_mprog.action_map(k, map);
     end
     tb.u_drv.flip(12'hFFF);
   end
   for (int k = 0; k < NUM_STAGES; k++) begin
     vliw_slot_t slots[NUM_CONT];
     foreach (slots[i]) slots[i] = '0;
-    slots[GwRan+k] = vslot(VOP_SET, BSRC_IMM, 16'(32'h100 + k));
-    slots[GwBitOne+k] =
+    slots[GW_RAN+k] = vslot(VOP_SET, BSRC_IMM, 16'(32'h100 + k));
+    slots[GW_BIT_ONE+k] =
         vslot(VOP_SET, BSRC_IMM, 16'(32'h200 + k), 0, 0, 1'b1, 2'(PRED_GATEWAY), 1'b0);
-    slots[GwBitZero+k] =
+    slots[GW_BIT_ZERO+k] =
         vslot(VOP_SET, BSRC_IMM, 16'(32'h300 + k), 0, 0, 1'b1, 2'(PRED_GATEWAY), 1'b1);
     tb.u_drv.instr_write(k, 0, slots);
   end
 
   for (int phase = 0; phase < 4; phase++) begin
-    for (int k = 0; k < GwStages; k++) begin
+    for (int k = 0; k < GW_STAGES; k++) begin
       gw_cfg[k] = gw_random(k, phase);
       u_mprog.gateway(k, gw_cfg[k]);
     end
@@ -1298,7 +1300,7 @@ task automatic test_gateway();
     end
     for (int i = 0; i < 600; i++) begin
       pkt_desc_t d;
-      d = ($urandom_range(99, 0) < 60) ? tt_pool[$urandom_range(TernPool-1, 0)] :
+      d = ($urandom_range(99, 0) < 60) ? tt_pool[$urandom_range(TERN_POOL-1, 0)] :
           u_mprog.plain_flow();
       d.ttl = 8'($urandom_range(255, 1));
       send_observed(flow_packet(d), gw_expect(d));
@@ -1307,7 +1309,7 @@ task automatic test_gateway();
   end
 
   // skipped runs counted nothing
-  for (int k = 0; k < GwStages; k++) begin
+  for (int k = 0; k < GW_STAGES; k++) begin
     logic [CTRL_DATA_BITS-1:0] data;
     tb.u_drv.table_read(k, TBL_COUNTER, 16'(50 + k), 4, 1'b0, data);
     expect_that(data[63:0] == 64'(gw_ran_pkts[k]) && data[127:64] == 64'(gw_ran_bytes[k]),
@@ -1340,10 +1342,10 @@ endtask
 
 // dependencies
 
-localparam int unsigned DepChain = W_BASE + 20;
-localparam int unsigned DepLast = W_BASE + 21;
-localparam int unsigned DepMark = H_BASE + 20;
-localparam int unsigned DepHit = H_BASE + 32;
+localparam int unsigned DEP_CHAIN = W_BASE + 20;
+localparam int unsigned DEP_LAST = W_BASE + 21;
+localparam int unsigned DEP_MARK = H_BASE + 20;
+localparam int unsigned DEP_HIT = H_BASE + 32;
 
 typedef struct {
   bit [1:0]    dep[NUM_STAGES];
@@ -1441,27 +1443,27 @@ function automatic obs_expect_t dep_expect(pkt_desc_t d);
     if (ran[k]) begin
       bit hit;
       if (k == 0) hit = u_mprog.get_cont(match_phv[k], cb(1)) == 32'd17;
-      else hit = u_mprog.get_cont(match_phv[k], DepMark + k - 1) == 32'(dep_mark(k - 1));
-      u_mprog.put_cont(out_phv[k], DepChain, u_mprog.get_cont(action_phv[k], DepChain
+      else hit = u_mprog.get_cont(match_phv[k], DEP_MARK + k - 1) == 32'(dep_mark(k - 1));
+      u_mprog.put_cont(out_phv[k], DEP_CHAIN, u_mprog.get_cont(action_phv[k], DEP_CHAIN
                        ) + (32'h1 << k));
-      u_mprog.put_cont(out_phv[k], DepLast, 32'h100 + k);
-      u_mprog.put_cont(out_phv[k], DepMark + k, 32'(dep_mark(k)));
-      u_mprog.put_cont(out_phv[k], DepHit + k, hit ? 32'hA00 + k : 32'hB00 + k);
+      u_mprog.put_cont(out_phv[k], DEP_LAST, 32'h100 + k);
+      u_mprog.put_cont(out_phv[k], DEP_MARK + k, 32'(dep_mark(k)));
+      u_mprog.put_cont(out_phv[k], DEP_HIT + k, hit ? 32'hA00 + k : 32'hB00 + k);
       next = hit ? dep_cur.hit_next[k] : dep_cur.miss_next[k];
       if (k > 0 && ran[k-1]) dep_vis[dep_cur.dep[k]][hit]++;
       if (k > 1 && ran[k-1] && ran[k-2])
         dep_pairs[dep_class(dep_cur.dep[k-1])][dep_class(dep_cur.dep[k])]++;
     end
   end
-  obs_allow(e, DepChain, u_mprog.get_cont(out_phv[11], DepChain), u_mprog.get_cont(
-            out_phv[11], DepChain));
-  obs_allow(e, DepLast, u_mprog.get_cont(out_phv[11], DepLast), u_mprog.get_cont(
-            out_phv[11], DepLast));
+  obs_allow(e, DEP_CHAIN, u_mprog.get_cont(out_phv[11], DEP_CHAIN), u_mprog.get_cont(
+            out_phv[11], DEP_CHAIN));
+  obs_allow(e, DEP_LAST, u_mprog.get_cont(out_phv[11], DEP_LAST), u_mprog.get_cont(
+            out_phv[11], DEP_LAST));
   for (int k = 0; k < NUM_STAGES; k++) begin
-    obs_allow(e, DepMark + k, u_mprog.get_cont(out_phv[11], DepMark + k), u_mprog.get_cont(
-              out_phv[11], DepMark + k));
-    obs_allow(e, DepHit + k, u_mprog.get_cont(out_phv[11], DepHit + k), u_mprog.get_cont(
-              out_phv[11], DepHit + k));
+    obs_allow(e, DEP_MARK + k, u_mprog.get_cont(out_phv[11], DEP_MARK + k), u_mprog.get_cont(
+              out_phv[11], DEP_MARK + k));
+    obs_allow(e, DEP_HIT + k, u_mprog.get_cont(out_phv[11], DEP_HIT + k), u_mprog.get_cont(
+              out_phv[11], DEP_HIT + k));
   end
   return e;
 endfunction
@@ -1470,16 +1472,16 @@ endfunction
 task automatic dep_template();
   /*verilator no_inline_task*/
   int unsigned conts[$];
-  conts = {DepChain, DepLast};
-  for (int k = 0; k < NUM_STAGES; k++) conts.push_back(DepMark + k);
-  for (int k = 0; k < NUM_STAGES; k++) conts.push_back(DepHit + k);
+  conts = {DEP_CHAIN, DEP_LAST};
+  for (int k = 0; k < NUM_STAGES; k++) conts.push_back(DEP_MARK + k);
+  for (int k = 0; k < NUM_STAGES; k++) conts.push_back(DEP_HIT + k);
   u_mprog.load_observe(conts);
   for (int bank = 0; bank < 2; bank++) begin
     for (int k = 0; k < NUM_STAGES; k++) begin
       u_mprog.stage_setup(k, 1'b0, MATCH_EXACT, (k == 11) ? TABLE_END : k + 1,
                           (k == 11) ? TABLE_END : k + 1, 0, 0, 0);
       if (k == 0) u_mprog.exact_select(k, u_mprog.bytes_of(cb(1)), 1, '0, '0);
-      else u_mprog.exact_select(k, u_mprog.bytes_of(DepMark + k - 1), 2, '0, 32'h2468_0000 + k);
+      else u_mprog.exact_select(k, u_mprog.bytes_of(DEP_MARK + k - 1), 2, '0, 32'h2468_0000 + k);
     end
     tb.u_drv.flip(12'hFFF);
   end
@@ -1490,10 +1492,10 @@ task automatic dep_template();
     for (int hit = 0; hit < 2; hit++) begin
       vliw_slot_t slots[NUM_CONT];
       foreach (slots[i]) slots[i] = '0;
-      slots[DepChain]  = vslot(VOP_ADD, BSRC_IMM, 16'(1 << k), 7'(DepChain - W_BASE));
-      slots[DepLast]   = vslot(VOP_SET, BSRC_IMM, 16'(32'h100 + k));
-      slots[DepMark+k] = vslot(VOP_SET, BSRC_IMM, dep_mark(k));
-      slots[DepHit+k]  = vslot(VOP_SET, BSRC_IMM, 16'(hit ? 32'hA00 + k : 32'hB00 + k));
+      slots[DEP_CHAIN]  = vslot(VOP_ADD, BSRC_IMM, 16'(1 << k), 7'(DEP_CHAIN - W_BASE));
+      slots[DEP_LAST]   = vslot(VOP_SET, BSRC_IMM, 16'(32'h100 + k));
+      slots[DEP_MARK+k] = vslot(VOP_SET, BSRC_IMM, dep_mark(k));
+      slots[DEP_HIT+k]  = vslot(VOP_SET, BSRC_IMM, 16'(hit ? 32'hA00 + k : 32'hB00 + k));
       tb.u_drv.instr_write(k, hit, slots);
     end
     data = '0;
@@ -1501,8 +1503,8 @@ task automatic dep_template();
       u_mprog.put_cont(data, cb(1), 32'd17);
       x.key = EXACT_KEY_W'(u_mprog.key_of(data, u_mprog.bytes_of(cb(1)), 1));
     end else begin
-      u_mprog.put_cont(data, DepMark + k - 1, 32'(dep_mark(k - 1)));
-      x.key = EXACT_KEY_W'(u_mprog.key_of(data, u_mprog.bytes_of(DepMark + k - 1), 2));
+      u_mprog.put_cont(data, DEP_MARK + k - 1, 32'(dep_mark(k - 1)));
+      x.key = EXACT_KEY_W'(u_mprog.key_of(data, u_mprog.bytes_of(DEP_MARK + k - 1), 2));
     end
     x.valid   = 1'b1;
     x.action  = 5'd1;
@@ -1666,7 +1668,7 @@ task automatic test_dep_refused();
       expect_that(!value[STATUS_IDLE_BIT], "STATUS.idle set under traffic");
       foreach (changed[i]) begin
         tb.u_drv.wr_expect(tb.u_drv.stage_addr(changed[i], SREG_DEPENDENCY), 32'(wanted[i]), 4'hF,
-                           RespSlverr);
+                           RESP_SLVERR);
         expect_that(tb.u_sb.exp_q.size() != 0, "no packet in flight at the refused write");
       end
       foreach (changed[i]) tb.u_drv.rd_model(tb.u_drv.stage_addr(changed[i], SREG_DEPENDENCY));
@@ -1692,7 +1694,7 @@ task automatic test_dep_refused();
   tb.u_drv.rd(GLOBAL_BASE + 20'(REG_STATUS), value);
   expect_that(!value[STATUS_IDLE_BIT], "STATUS.idle set with the ingress enabled");
   tb.u_drv.wr_expect(tb.u_drv.stage_addr(changed[0], SREG_DEPENDENCY), 32'(wanted[0]), 4'hF,
-                     RespSlverr);
+                     RESP_SLVERR);
   tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_REFUSED), refused_before + 4);
   tb.u_drv.rd_model(tb.u_drv.stage_addr(changed[0], SREG_DEPENDENCY));
   dep_traffic(200);

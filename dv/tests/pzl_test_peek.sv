@@ -26,7 +26,7 @@ module pzl_test_peek #(
     input bit [COPY_W-1:0] value
   );
 
-  localparam string UnitNames[4] = '{".u_salu0.", ".u_salu1.", ".u_counter.", ".u_meter."};
+  localparam string UNIT_NAMES[4] = '{".u_salu0.", ".u_salu1.", ".u_counter.", ".u_meter."};
 
   int                stage = -1;
   int                unit = -1;
@@ -54,7 +54,7 @@ module pzl_test_peek #(
     if (at >= 0 && find(path, ".u_ram.u_peek") >= 0) begin
       int close;
       close = find(path, "]", at);
-      foreach (UnitNames[u]) if (find(path, UnitNames[u], at) >= 0) unit = u;
+      foreach (UNIT_NAMES[u]) if (find(path, UNIT_NAMES[u], at) >= 0) unit = u;
       if (unit >= 0) stage = path.substr(at + 8, close - 1).atoi();
       // the egress block of the system bench keeps its copies at stages 16 and up
       if (unit >= 0 && find(path, "u_egress_block.") >= 0) stage += 16;

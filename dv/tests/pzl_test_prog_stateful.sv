@@ -7,22 +7,22 @@ module pzl_test_prog_stateful
 ();
 
   // containers of the parse graph loaded by the common program
-  localparam int unsigned CTtl = B_BASE + 0;
-  localparam int unsigned CSrcIp = W_BASE + 2;
-  localparam int unsigned CDstIp = W_BASE + 3;
-  localparam int unsigned CSport = H_BASE + 8;
-  localparam int unsigned CDport = H_BASE + 9;
-  localparam int unsigned CUdpLen = H_BASE + 10;
+  localparam int unsigned TEST_C_TTL = B_BASE + 0;
+  localparam int unsigned TEST_C_SRC_IP = W_BASE + 2;
+  localparam int unsigned TEST_C_DST_IP = W_BASE + 3;
+  localparam int unsigned TEST_C_SPORT = H_BASE + 8;
+  localparam int unsigned TEST_C_DPORT = H_BASE + 9;
+  localparam int unsigned TEST_C_UDP_LEN = H_BASE + 10;
 
   // containers written by the stateful programs, all emitted when valid
-  localparam int unsigned OutFirst = W_BASE + 16;
-  localparam int unsigned FlagFirst = B_BASE + 16;
-  localparam int unsigned CopyFirst = B_BASE + 40;
-  localparam int unsigned NumCopies = 12;
+  localparam int unsigned OUT_FIRST = W_BASE + 16;
+  localparam int unsigned FLAG_FIRST = B_BASE + 16;
+  localparam int unsigned COPY_FIRST = B_BASE + 40;
+  localparam int unsigned NUM_COPIES = 12;
 
-  localparam int unsigned NumTables = 4;
-  localparam table_e StateTables[NumTables] = '{TBL_SALU0, TBL_SALU1, TBL_COUNTER, TBL_METER};
-  localparam int unsigned RowsPerStage = 2 * SALU_ROWS + COUNTER_ROWS + METER_ROWS;
+  localparam int unsigned NUM_TABLES = 4;
+  localparam table_e STATEFUL_TABLES[NUM_TABLES] = '{TBL_SALU0, TBL_SALU1, TBL_COUNTER, TBL_METER};
+  localparam int unsigned ROWS_PER_STAGE = 2 * SALU_ROWS + COUNTER_ROWS + METER_ROWS;
 
 `ifdef VERILATOR
   // copies of the stateful RAMs, kept by pzl_test_peek in each unit
@@ -42,7 +42,7 @@ module pzl_test_prog_stateful
   bit          [           47:0] now = 48'h0000_2000_0000;
 
   // rows the test wrote, by stage and table
-  bit          [METER_ROW_W-1:0] written                  [NUM_STAGES] [  NumTables] [int];
+  bit          [METER_ROW_W-1:0] written                  [NUM_STAGES] [  NUM_TABLES] [int];
   bit                            idle_stage               [NUM_STAGES];
 
   // results of the last array comparison
@@ -72,20 +72,20 @@ module pzl_test_prog_stateful
   longint                        measure_bubbles;
 
   function automatic int unsigned salu_out(int unsigned stage, int unsigned salu);
-    return OutFirst + 2 * stage + salu;
+    return OUT_FIRST + 2 * stage + salu;
   endfunction
 
   function automatic int unsigned flag_cont(int unsigned stage, int unsigned salu);
-    return FlagFirst + 2 * stage + salu;
+    return FLAG_FIRST + 2 * stage + salu;
   endfunction
 
   function automatic int unsigned copy_cont(int unsigned index);
-    return CopyFirst + index;
+    return COPY_FIRST + index;
   endfunction
 
   function automatic int unsigned table_index(table_e tbl);
-    foreach (StateTables[t]) begin
-      if (StateTables[t] == tbl) return t;
+    foreach (STATEFUL_TABLES[t]) begin
+      if (STATEFUL_TABLES[t] == tbl) return t;
     end
     return 0;
   endfunction
@@ -136,19 +136,19 @@ module pzl_test_prog_stateful
         H_BASE + 6,
         W_BASE + 0,
         W_BASE + 1,
-        CTtl,
+        TEST_C_TTL,
         B_BASE + 1,
         H_BASE + 7,
-        CSrcIp,
-        CDstIp,
-        CSport,
-        CDport,
-        CUdpLen,
+        TEST_C_SRC_IP,
+        TEST_C_DST_IP,
+        TEST_C_SPORT,
+        TEST_C_DPORT,
+        TEST_C_UDP_LEN,
         H_BASE + 11
     };
-    for (int i = 0; i < 2 * NUM_STAGES; i++) conts.push_back(OutFirst + i);
-    for (int i = 0; i < 2 * NUM_STAGES; i++) conts.push_back(FlagFirst + i);
-    for (int i = 0; i < NumCopies; i++) conts.push_back(CopyFirst + i);
+    for (int i = 0; i < 2 * NUM_STAGES; i++) conts.push_back(OUT_FIRST + i);
+    for (int i = 0; i < 2 * NUM_STAGES; i++) conts.push_back(FLAG_FIRST + i);
+    for (int i = 0; i < NUM_COPIES; i++) conts.push_back(COPY_FIRST + i);
     foreach (conts[i]) begin
       tb.u_drv.wr(DEPARSER_BASE + 20'(DREG_EMIT) + 20'(4 * i), {
                   1'b1, 15'd0, 8'(conts[i]), 8'(conts[i])});
@@ -176,8 +176,8 @@ module pzl_test_prog_stateful
   task automatic sport_key(input int unsigned stage);
     /*verilator no_inline_task*/
     tb.u_drv.stage_write(stage, SREG_EXACT_KEY, 32'd2);
-    tb.u_drv.stage_write(stage, SREG_EXACT_KEY_SEL, 32'(phv_byte(CSport, 0)));
-    tb.u_drv.stage_write(stage, SREG_EXACT_KEY_SEL + 12'h4, 32'(phv_byte(CSport, 1)));
+    tb.u_drv.stage_write(stage, SREG_EXACT_KEY_SEL, 32'(phv_byte(TEST_C_SPORT, 0)));
+    tb.u_drv.stage_write(stage, SREG_EXACT_KEY_SEL + 12'h4, 32'(phv_byte(TEST_C_SPORT, 1)));
     tb.u_drv.stage_write(stage, SREG_HASH_SEED0, $urandom);
     tb.u_drv.stage_write(stage, SREG_HASH_SEED1, $urandom);
     tb.u_drv.stage_write(stage, SREG_WAY0_ROWS, 32'h0000_07FF);
@@ -482,7 +482,15 @@ module pzl_test_prog_stateful
         SUPD_SET,
         SUPD_ADD
     };
-    int unsigned operands[7] = '{CTtl, CDport, CSrcIp, CDstIp, C_PKT_LEN, C_TS_LO, CUdpLen};
+    int unsigned operands[7] = '{
+        TEST_C_TTL,
+        TEST_C_DPORT,
+        TEST_C_SRC_IP,
+        TEST_C_DST_IP,
+        C_PKT_LEN,
+        C_TS_LO,
+        TEST_C_UDP_LEN
+    };
     bit [31:0] consts[4];
     salu_ctrl_t c;
     consts     = '{$urandom, 32'($urandom_range(300, 0)), 32'hFFFF_FFFF, 32'h8000_0000};
@@ -569,7 +577,7 @@ module pzl_test_prog_stateful
         tb_error($sformatf(
                  "stateful: stage %0d table %0d row %0d holds %0h, model %0h",
                  stage,
-                 StateTables[t],
+                 STATEFUL_TABLES[t],
                  row,
                  seen,
                  expected
@@ -588,7 +596,7 @@ module pzl_test_prog_stateful
           tb_error($sformatf(
                    "stateful: idle stage %0d table %0d row %0d holds %0h, written %0h",
                    stage,
-                   StateTables[t],
+                   STATEFUL_TABLES[t],
                    row,
                    seen,
                    kept
@@ -599,9 +607,9 @@ module pzl_test_prog_stateful
   endfunction
 
 `ifdef PZL_GATE_STAGE
-  localparam int NetlistStage = `PZL_GATE_STAGE;
+  localparam int NETLIST_STAGE = `PZL_GATE_STAGE;
 `else
-  localparam int NetlistStage = -1;
+  localparam int NETLIST_STAGE = -1;
 `endif
 
 `ifdef VERILATOR
@@ -611,7 +619,8 @@ module pzl_test_prog_stateful
     bit [COPY_W-1:0] value;
     if (pzl_peek_row(stage, t, row, value) == 0) begin
       tb_error($sformatf(
-               "stateful: stage %0d table %0d row %0d has no copy", stage, StateTables[t], row));
+               "stateful: stage %0d table %0d row %0d has no copy", stage, STATEFUL_TABLES[t],
+               row));
       return 'x;
     end
     return METER_ROW_W'(value);
@@ -621,9 +630,9 @@ module pzl_test_prog_stateful
     for (int k = 0; k < NUM_STAGES; k++) begin
       int copies;
       copies = pzl_peek_units(k);
-      if (copies != NumTables) begin
+      if (copies != NUM_TABLES) begin
         tb_error($sformatf(
-                 "stateful: stage %0d has copies of %0d units, %0d expected", k, copies, NumTables
+                 "stateful: stage %0d has copies of %0d units, %0d expected", k, copies, NUM_TABLES
                  ));
       end
       for (int r = 0; r < SALU_ROWS; r++) begin
@@ -638,7 +647,7 @@ module pzl_test_prog_stateful
   endfunction
 `else
   for (genvar k = 0; k < NUM_STAGES; k++) begin : g_arrays
-    if (k == NetlistStage) begin : g_netlist
+    if (k == NETLIST_STAGE) begin : g_netlist
       // the rows of a stage in netlist form have no names to read
       always @(compare_start) begin
         tb_error($sformatf("stateful: stage %0d is a netlist, its rows are not compared", k));
@@ -672,7 +681,7 @@ module pzl_test_prog_stateful
 `endif
 
   function automatic longint all_rows();
-    return NUM_STAGES * RowsPerStage;
+    return NUM_STAGES * ROWS_PER_STAGE;
   endfunction
 
   task automatic compare_arrays();
@@ -705,13 +714,13 @@ module pzl_test_prog_stateful
     int unsigned                      rows [$];
     reads = 0;
     for (int k = 0; k < NUM_STAGES; k++) begin
-      foreach (StateTables[t]) begin
+      foreach (STATEFUL_TABLES[t]) begin
         rows.delete();
-        tb.u_sb.model.touched_rows(k, StateTables[t], rows);
+        tb.u_sb.model.touched_rows(k, STATEFUL_TABLES[t], rows);
         if (limit != 0) while (rows.size() > limit) rows.delete($urandom_range(rows.size() - 1, 0));
         foreach (rows[i]) begin
-          tb.u_drv.table_read(k, StateTables[t], 16'(rows[i]), table_words(StateTables[t]), 1'b0,
-                              data);
+          tb.u_drv.table_read(k, STATEFUL_TABLES[t], 16'(rows[i]),
+                              table_words(STATEFUL_TABLES[t]), 1'b0, data);
           reads++;
         end
       end

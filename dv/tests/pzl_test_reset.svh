@@ -1,6 +1,6 @@
-localparam int unsigned RsKinds = 7;
-localparam int unsigned RsTables = 10;
-localparam string RsKindName[RsKinds] = '{
+localparam int unsigned RS_KINDS = 7;
+localparam int unsigned RS_TABLES = 10;
+localparam string RS_KIND_NAME[RS_KINDS] = '{
     "state read",
     "ternary read",
     "state write",
@@ -9,7 +9,7 @@ localparam string RsKindName[RsKinds] = '{
     "parser write",
     "ring write"
 };
-localparam string RsMustCover[6] = '{
+localparam string RS_MUST_COVER[6] = '{
     "table run",
     "miss",
     "salu run",
@@ -17,9 +17,9 @@ localparam string RsMustCover[6] = '{
     "meter green",
     "meter red"
 };
-localparam int unsigned RsShortEmitStep = 8;
-localparam logic [1:0] RsOkay = 2'b00;
-localparam logic [1:0] RsSlverr = 2'b10;
+localparam int unsigned RS_SHORT_EMIT_STEP = 8;
+localparam logic [1:0] RS_OKAY = 2'b00;
+localparam logic [1:0] RS_SLVERR = 2'b10;
 
 // output checks in and after reset
 bit                 rs_watch = 1'b0;
@@ -33,7 +33,7 @@ bit                 rs_noise = 1'b0;
 longint             rs_noise_pulses = 0;
 
 // rows to read back after reset
-int unsigned        rs_written            [NUM_STAGES] [RsTables][$];
+int unsigned        rs_written            [NUM_STAGES] [RS_TABLES][$];
 int unsigned        rs_target_stage       [         $];
 table_e             rs_target_table       [         $];
 int unsigned        rs_target_addr        [         $];
@@ -47,7 +47,7 @@ int unsigned        rs_answered = 0;
 // for must not be a variable of the task
 int unsigned        rs_step = 0;
 `endif
-longint             rs_issued             [   RsKinds];
+longint             rs_issued             [   RS_KINDS];
 int unsigned        rs_in_flight = 0;
 int unsigned        rs_pkts_at_reset = 0;
 
@@ -433,16 +433,16 @@ task automatic rs_first_access();
               rs_first_seen[2],
               rs_first_seen[3]
               ));
-  expect_that(wresp == RsOkay, $sformatf(
+  expect_that(wresp == RS_OKAY, $sformatf(
               "write of %05h in the first clock after reset answered %0d", waddr, wresp));
-  expect_that(rresp == RsOkay && rdata == rexpected, $sformatf(
+  expect_that(rresp == RS_OKAY && rdata == rexpected, $sformatf(
               "read of %05h in the first clock after reset: %08h resp %0d, expected %08h",
               raddr,
               rdata,
               rresp,
               rexpected
               ));
-  if (wresp == RsOkay) begin
+  if (wresp == RS_OKAY) begin
     tb.u_sb.model.reg_write(waddr, wdata);
     if (stage)
       tb.u_drv.stage_reg_shadow[(waddr-STAGE_BASE)/STAGE_STRIDE][1][int'(waddr[11:0])] = wdata;
@@ -537,16 +537,16 @@ endtask
 // the one table read in a stage of a short run: one with rows written before the reset if any
 function automatic int unsigned rs_sweep_table(int unsigned k);
   int unsigned written[$];
-  for (int t = 0; t < RsTables; t++) if (rs_written[k][t].size() != 0) written.push_back(t);
+  for (int t = 0; t < RS_TABLES; t++) if (rs_written[k][t].size() != 0) written.push_back(t);
   if (written.size() != 0) return written[(rs_sweeps + k) % written.size()];
-  return (rs_sweeps + k) % RsTables;
+  return (rs_sweeps + k) % RS_TABLES;
 endfunction
 
 // one row per stage and table
 task automatic rs_table_sweep(input int unsigned first, input int unsigned last, input bit targets);
   /*verilator no_inline_task*/
   for (int k = first; k <= last; k++) begin
-    for (int t = 0; t < RsTables; t++) begin
+    for (int t = 0; t < RS_TABLES; t++) begin
       table_e      tbl;
       int unsigned size;
       int unsigned quarter;
@@ -626,7 +626,7 @@ task automatic rs_output_regs();
   /*verilator no_inline_task*/
   int unsigned emit_step;
   int unsigned field_step;
-  emit_step  = rs_short_readback ? RsShortEmitStep : 1;
+  emit_step  = rs_short_readback ? RS_SHORT_EMIT_STEP : 1;
   field_step = rs_short_readback ? DIGEST_FIELDS : 1;
   for (int first = 0; first < EMIT_ENTRIES; first += emit_step) begin
     logic [19:0] addr;
@@ -881,10 +881,11 @@ task automatic rs_error_poke(input int kind = -1);
   rs_pokes++;
   if (kind < 0) kind = $urandom_range(3, 0);
   case (kind)
-    0: tb.u_drv.rd_expect(rs_global_addr(12'h080), 32'h0, RsSlverr);
+    0: tb.u_drv.rd_expect(rs_global_addr(12'h080), 32'h0, RS_SLVERR);
     1:
-    tb.u_drv.wr_expect(rs_global_addr(REG_IRQ_EN), 32'h3F, 4'(1 << $urandom_range(3, 0)), RsSlverr);
-    2: tb.u_drv.wr_expect(rs_global_addr(REG_ID), $urandom, 4'hF, RsSlverr);
+    tb.u_drv.wr_expect(rs_global_addr(REG_IRQ_EN), 32'h3F, 4'(1 << $urandom_range(3, 0)),
+                       RS_SLVERR);
+    2: tb.u_drv.wr_expect(rs_global_addr(REG_ID), $urandom, 4'hF, RS_SLVERR);
     default: begin
       logic [31:0] cmd;
       int unsigned field;
@@ -893,9 +894,9 @@ task automatic rs_error_poke(input int kind = -1);
         0:
         cmd = {20'd0, 4'($urandom_range(NUM_STAGES - 1, 0)), 4'd2, 1'b0, 3'($urandom_range(7, 5))};
         1: cmd = {20'd0, 4'($urandom_range(15, NUM_STAGES)), 4'd2, 4'd2};
-        default: cmd = {20'd0, 4'd0, 4'($urandom_range(15, RsTables)), 4'd2};
+        default: cmd = {20'd0, 4'd0, 4'($urandom_range(15, RS_TABLES)), 4'd2};
       endcase
-      tb.u_drv.wr_expect(rs_global_addr(REG_CMD), cmd, 4'hF, RsSlverr);
+      tb.u_drv.wr_expect(rs_global_addr(REG_CMD), cmd, 4'hF, RS_SLVERR);
     end
   endcase
 endtask
@@ -920,7 +921,7 @@ task automatic rs_traffic_reset(input int unsigned traffic_clocks);
           int unsigned count = 0;
           forever begin
             if (count % 64 == 0) tb.u_src.gap_pct = gaps[$urandom_range(rs_arm?2 : 5, 0)];
-            while (tb.u_src.send_q.size() >= RpBacklog) @(posedge tb.clk);
+            while (tb.u_src.send_q.size() >= RP_BACKLOG) @(posedge tb.clk);
             send(rp_packet());
             count++;
           end
@@ -974,7 +975,7 @@ task automatic rs_traffic_reset(input int unsigned traffic_clocks);
       if (tb.u_src.gap_pct > 50) tb.u_src.gap_pct = 50;
 
       // the reset a few clocks after a random step of the launch
-      step = $urandom_range(RsKinds, 1);
+      step = $urandom_range(RS_KINDS, 1);
 `ifdef VERILATOR
       rs_step = step;
 `endif
@@ -1003,12 +1004,12 @@ task automatic rs_traffic_reset(input int unsigned traffic_clocks);
     latency = tb.u_sb.model.program_latency();
     foreach (rs_issued[i]) begin
       if (rs_issued[i] < 0) continue;
-      list = {list, $sformatf(" %s %0d clocks before,", RsKindName[i], tb.cycle - rs_issued[i])};
+      list = {list, $sformatf(" %s %0d clocks before,", RS_KIND_NAME[i], tb.cycle - rs_issued[i])};
       if (tb.cycle - rs_issued[i] <= latency) rs_in_flight++;
     end
     if (rs_launch_kind >= 0) rs_in_flight++;
     $display("test: answered:%s being issued: %s; %0d in flight at latency %0d", list,
-             (rs_launch_kind >= 0) ? RsKindName[rs_launch_kind] : "none", rs_in_flight, latency);
+             (rs_launch_kind >= 0) ? RS_KIND_NAME[rs_launch_kind] : "none", rs_in_flight, latency);
   end
 
   rs_pkts_at_reset = tb.u_sb.exp_q.size();
@@ -1110,7 +1111,7 @@ function automatic void rs_program_features(string which);
       else ternary++;
     end
     if (c.gw.enable) gateways++;
-    for (int a = 0; a < RpActions; a++) begin
+    for (int a = 0; a < RP_ACTIONS; a++) begin
       action_map_t m;
       m = action_map_t'(c.amap[a]);
       if (m.salu0_en) salu[0]++;
@@ -1213,8 +1214,9 @@ task automatic test_reset_traffic();
   expect_that(rs_in_flight >= 1, "stimulus: no control operation in flight at the reset");
   expect_that(rs_pkts_at_reset >= 2, $sformatf(
               "stimulus: %0d packets in flight at the reset in mid-traffic", rs_pkts_at_reset));
-  foreach (RsMustCover[i])
-    expect_that(rp_cov.exists(RsMustCover[i]), $sformatf("no packet reached: %s", RsMustCover[i]));
+  foreach (RS_MUST_COVER[i])
+    expect_that(rp_cov.exists(RS_MUST_COVER[i]), $sformatf(
+                "no packet reached: %s", RS_MUST_COVER[i]));
   ops = "";
   foreach (rp_cov[what]) ops = {ops, $sformatf(" %s %0d,", what, rp_cov[what])};
   $display("test: stage results:%s", ops);

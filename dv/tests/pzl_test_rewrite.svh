@@ -1,25 +1,25 @@
-localparam int unsigned RwStates = 6;
-localparam int unsigned RwPerState = 3;
-localparam int unsigned RwSlots = 6;
-localparam int unsigned RwTemplateBase = 200;
-localparam int unsigned RwWordBits = PARSER_ENTRY_WORDS * 32;
-localparam int unsigned RwEmitPool = 104;
-localparam int unsigned RwEmitMaxPending = 10;
-localparam int unsigned RwReportLimit = 20;
-localparam int unsigned RwNever = 1000;
+localparam int unsigned RW_STATES = 6;
+localparam int unsigned RW_PER_STATE = 3;
+localparam int unsigned RW_SLOTS = 6;
+localparam int unsigned RW_TEMPLATE_BASE = 200;
+localparam int unsigned RW_WORD_BITS = PARSER_ENTRY_WORDS * 32;
+localparam int unsigned RW_EMIT_POOL = 104;
+localparam int unsigned RW_EMIT_MAX_PENDING = 10;
+localparam int unsigned RW_REPORT_LIMIT = 20;
+localparam int unsigned RW_NEVER = 1000;
 
 // clocks from a write's answer after which every accepted packet must see it
-localparam int unsigned RwRingClocks = 20;
+localparam int unsigned RW_RING_CLOCKS = 20;
 
 // clocks from acceptance to the end of the parse, ingress plus parser, with two spare
-localparam int unsigned RwParseShallow = 2 + 18 + 2;
-localparam int unsigned RwParseDeep = 2 + 38 + 2;
+localparam int unsigned RW_PARSE_SHALLOW = 2 + 18 + 2;
+localparam int unsigned RW_PARSE_DEEP = 2 + 38 + 2;
 
 // commits and emit writes per phase
-localparam int unsigned RwCommits = 450;
-localparam int unsigned RwEmitWrites = 250;
+localparam int unsigned RW_COMMITS = 450;
+localparam int unsigned RW_EMIT_WRITES = 250;
 
-typedef bit [RwWordBits-1:0] rw_words_t;
+typedef bit [RW_WORD_BITS-1:0] rw_words_t;
 
 typedef struct {
   int unsigned index;
@@ -77,13 +77,13 @@ endclass
 rw_model rw_chk;
 
 // parse graph
-bit [7:0] rw_state[RwStates];
+bit [7:0] rw_state[RW_STATES];
 bit [7:0] rw_start_la;
 parser_entry_t rw_entry[$];
-int unsigned rw_slot_index[RwSlots];
-parser_entry_t rw_version[RwSlots][2];
-int unsigned rw_cur_version[RwSlots];
-bit rw_cur_valid[RwSlots];
+int unsigned rw_slot_index[RW_SLOTS];
+parser_entry_t rw_version[RW_SLOTS][2];
+int unsigned rw_cur_version[RW_SLOTS];
+bit rw_cur_valid[RW_SLOTS];
 int unsigned rw_pool[$];
 bit [31:0] rw_emit[EMIT_ENTRIES];
 bit rw_deep = 1'b0;
@@ -169,7 +169,7 @@ function automatic parser_entry_t rw_random_entry(bit [7:0] state, bit specific)
     e.la_mask  = rw_la_mask();
     e.la_value = $urandom & e.la_mask;
   end
-  e.next_state  = rw_state[rw_rand(RwStates)];
+  e.next_state  = rw_state[rw_rand(RW_STATES)];
   e.advance     = 8'(1 + rw_rand(12));
   e.next_la_off = 8'(rw_rand(10));
   e.done        = specific ? (rw_rand(6) == 0) : (rw_rand(3) == 0);
@@ -193,14 +193,14 @@ function automatic void rw_make_versions(int unsigned slot);
       a.extract[i] = '{enable: 1'b1, cont: rw_pool_cont(), offset: 8'(rw_rand(21))};
   end
   b = a;
-  do other = rw_state[rw_rand(RwStates-1)]; while (other == a.state_value);
+  do other = rw_state[rw_rand(RW_STATES-1)]; while (other == a.state_value);
   b.state_value = other;
   do
   b.state_mask = 8'hFF ^ (8'h1 << rw_rand(8));
-  while (((b.state_value ^ rw_state[RwStates-1]) & b.state_mask) == 0);
+  while (((b.state_value ^ rw_state[RW_STATES-1]) & b.state_mask) == 0);
   do b.la_mask = rw_la_mask(); while (b.la_mask == a.la_mask);
   do b.la_value = $urandom & b.la_mask; while (((b.la_value ^ a.la_value) & a.la_mask) == 0);
-  do b.next_state = rw_state[rw_rand(RwStates)]; while (b.next_state == a.next_state);
+  do b.next_state = rw_state[rw_rand(RW_STATES)]; while (b.next_state == a.next_state);
   do b.advance = 8'(1 + rw_rand(12)); while (b.advance == a.advance);
   do b.next_la_off = 8'(rw_rand(10)); while (b.next_la_off == a.next_la_off);
   b.done = !a.done;
@@ -223,7 +223,7 @@ function automatic void rw_make_graph();
   for (int i = 0; i < 40; i++) rw_pool.push_back(ch(i));
   for (int i = 0; i < 24; i++) rw_pool.push_back(cw(i));
   for (int i = 48; i < 56; i++) rw_pool.push_back(cw(i));
-  for (int s = 0; s < RwStates; s++) begin
+  for (int s = 0; s < RW_STATES; s++) begin
     bit fresh;
     do begin
       rw_state[s] = 8'($urandom);
@@ -235,18 +235,18 @@ function automatic void rw_make_graph();
 
   // specific entries of every state first, then a catch-all for all states but the last
   rw_entry.delete();
-  for (int s = 0; s < RwStates; s++) begin
-    for (int k = 0; k < RwPerState; k++) rw_entry.push_back(rw_random_entry(rw_state[s], 1'b1));
+  for (int s = 0; s < RW_STATES; s++) begin
+    for (int k = 0; k < RW_PER_STATE; k++) rw_entry.push_back(rw_random_entry(rw_state[s], 1'b1));
   end
-  for (int s = 0; s < RwStates; s++) begin
-    if (s != RwStates - 1) rw_entry.push_back(rw_random_entry(rw_state[s], 1'b0));
+  for (int s = 0; s < RW_STATES; s++) begin
+    if (s != RW_STATES - 1) rw_entry.push_back(rw_random_entry(rw_state[s], 1'b0));
   end
 
-  for (int slot = 0; slot < RwSlots; slot++) begin
+  for (int slot = 0; slot < RW_SLOTS; slot++) begin
     int unsigned index;
     bit          fresh;
     do begin
-      index = rw_rand((RwStates - 1) * RwPerState);
+      index = rw_rand((RW_STATES - 1) * RW_PER_STATE);
       fresh = 1'b1;
       foreach (picked[i]) if (picked[i] == index) fresh = 1'b0;
     end while (!fresh);
@@ -262,10 +262,10 @@ endfunction
 // every pool container once, valid-gated by itself, in random order, then fixed containers
 function automatic void rw_make_emit();
   int unsigned order[$];
-  order = rw_pool[0:RwEmitPool-1];
+  order = rw_pool[0:RW_EMIT_POOL-1];
   order.shuffle();
   for (int i = 0; i < EMIT_ENTRIES; i++) begin
-    if (i < RwEmitPool) rw_emit[i] = {1'b1, 15'd0, 8'(order[i]), 8'(order[i])};
+    if (i < RW_EMIT_POOL) rw_emit[i] = {1'b1, 15'd0, 8'(order[i]), 8'(order[i])};
     else if (i % 3 == 0) rw_emit[i] = {1'b1, 15'd0, 8'(C_PARSE_ERR), 8'(C_PAYLOAD_OFF)};
     else rw_emit[i] = {1'b0, 15'd0, 8'(rw_pool_cont()), 8'(rw_pool_cont())};
   end
@@ -322,7 +322,7 @@ function automatic hdr_in_t rw_packet();
   for (int n = 0; n < (rw_deep ? 16 : 8); n++) begin
     cand.delete();
     foreach (rw_entry[i]) cand.push_back(rw_entry[i]);
-    for (int slot = 0; slot < RwSlots; slot++) cand.push_back(rw_version[slot][1]);
+    for (int slot = 0; slot < RW_SLOTS; slot++) cand.push_back(rw_version[slot][1]);
     cand = cand.find(x) with (x.la_mask != 0 && ((state ^ x.state_value) & x.state_mask) == 0 &&
                               rw_fits(x, offset + la, h.data, placed));
     open = cand.find(x) with (!x.done);
@@ -353,14 +353,14 @@ endfunction
 // templates of every version, valid and not, at indices that no packet reaches: a valid
 // template's state is one whose catch-all sits at a lower index
 function automatic int unsigned rw_template(int unsigned slot, int unsigned version, bit valid);
-  return RwTemplateBase + 4 * slot + 2 * version + (valid ? 0 : 1);
+  return RW_TEMPLATE_BASE + 4 * slot + 2 * version + (valid ? 0 : 1);
 endfunction
 
 // program: parse graph, templates of every rewritten entry, emit list
 task automatic rw_load();
   /*verilator no_inline_task*/
   for (int i = 0; i < rw_entry.size(); i++) tb.u_drv.parser_write(i, rw_entry[i]);
-  for (int slot = 0; slot < RwSlots; slot++) begin
+  for (int slot = 0; slot < RW_SLOTS; slot++) begin
     for (int v = 0; v < 2; v++) begin
       for (int valid = 0; valid < 2; valid++) begin
         parser_entry_t e;
@@ -500,9 +500,9 @@ endtask
 
 task automatic rw_parser_writer(int unsigned commits);
   /*verilator no_inline_task*/
-  for (int n = 0; n < commits; n++) rw_rewrite(rw_rand(RwSlots));
+  for (int n = 0; n < commits; n++) rw_rewrite(rw_rand(RW_SLOTS));
   // every entry valid again, each in its current version
-  for (int slot = 0; slot < RwSlots; slot++) begin
+  for (int slot = 0; slot < RW_SLOTS; slot++) begin
     if (!rw_cur_valid[slot]) begin
       parser_entry_t e;
       e = rw_version[slot][rw_cur_version[slot]];
@@ -526,7 +526,7 @@ task automatic rw_emit_writer(int unsigned writes);
     index = rw_rand(EMIT_ENTRIES);
     word = rw_emit_version(rw_emit[index]);
     c.index = index;
-    c.words = RwWordBits'(word);
+    c.words = RW_WORD_BITS'(word);
     c.previous = '0;
     c.issued = tb.cycle;
     c.answered = -1;
@@ -615,7 +615,7 @@ function automatic bit rw_schedules(
     if (level + 1 < rw_chk.pending.size()) begin
       if (rw_schedules(h, level + 1, s, taken, epend, r, subset, ctx)) return 1'b1;
     end
-    rw_chk.switch_at[level] = RwNever;
+    rw_chk.switch_at[level] = RW_NEVER;
   end
   return 1'b0;
 endfunction
@@ -624,7 +624,7 @@ endfunction
 function automatic void rw_prefix_run(hdr_in_t h, int unsigned k, output pkt_ctx_t ctx,
                                       output int unsigned transitions);
   rw_chk.switch_at.delete();
-  foreach (rw_chk.pending[i]) rw_chk.switch_at.push_back((i < k) ? 0 : RwNever);
+  foreach (rw_chk.pending[i]) rw_chk.switch_at.push_back((i < k) ? 0 : RW_NEVER);
   rw_chk.run(h, ctx, transitions);
 endfunction
 
@@ -651,7 +651,7 @@ function automatic bit rw_search(
   if (prefix >= 0) return 1'b1;
   transitions = first;
   if (rw_chk.pending.size() == 0) return 1'b0;
-  foreach (rw_chk.switch_at[i]) rw_chk.switch_at[i] = RwNever;
+  foreach (rw_chk.switch_at[i]) rw_chk.switch_at[i] = RW_NEVER;
   return rw_schedules(h, 0, 0, first, epend, r, subset, matched);
 endfunction
 
@@ -687,8 +687,8 @@ endfunction
 function automatic void rw_fail(string msg);
   rw_errors++;
   test_errors++;
-  if (rw_errors <= RwReportLimit) $error("test: %s", msg);
-  else if (rw_errors == RwReportLimit + 1) $error("test: further rewrite errors not printed");
+  if (rw_errors <= RW_REPORT_LIMIT) $error("test: %s", msg);
+  else if (rw_errors == RW_REPORT_LIMIT + 1) $error("test: further rewrite errors not printed");
 endfunction
 
 function automatic void rw_check(accepted_t a, tm_rx_t r);
@@ -705,7 +705,7 @@ function automatic void rw_check(accepted_t a, tm_rx_t r);
 
   // writes answered long enough before acceptance are part of every packet from here on
   while (rw_pq.size() != 0 && rw_pq[0].answered >= 0 &&
-         rw_pq[0].answered + RwRingClocks <= a.cycle) begin
+         rw_pq[0].answered + RW_RING_CLOCKS <= a.cycle) begin
     rw_change_t c;
     c = rw_pq.pop_front();
     c.previous = rw_chk.get_entry(c.index);
@@ -714,10 +714,10 @@ function automatic void rw_check(accepted_t a, tm_rx_t r);
     if (rw_p_retired.size() > 2) void'(rw_p_retired.pop_front());
   end
   while (rw_eq.size() != 0 && rw_eq[0].answered >= 0 &&
-         rw_eq[0].answered + RwRingClocks <= a.cycle) begin
+         rw_eq[0].answered + RW_RING_CLOCKS <= a.cycle) begin
     rw_change_t c;
     c = rw_eq.pop_front();
-    c.previous = RwWordBits'(rw_chk.emit_reg[c.index]);
+    c.previous = RW_WORD_BITS'(rw_chk.emit_reg[c.index]);
     rw_chk.emit_reg[c.index] = c.words[31:0];
     rw_e_retired.push_back(c);
     if (rw_e_retired.size() > 2) void'(rw_e_retired.pop_front());
@@ -725,7 +725,7 @@ function automatic void rw_check(accepted_t a, tm_rx_t r);
 
   // writes that may meet the packet: parser commits issued before its parse ended, emit writes
   // issued before it left
-  span = rw_deep ? RwParseDeep : RwParseShallow;
+  span = rw_deep ? RW_PARSE_DEEP : RW_PARSE_SHALLOW;
   rw_chk.pending.delete();
   foreach (rw_pq[i]) begin
     if (rw_pq[i].issued >= a.cycle + span) break;
@@ -735,7 +735,7 @@ function automatic void rw_check(accepted_t a, tm_rx_t r);
     if (rw_eq[i].issued > r.cycle) break;
     epend.push_back(rw_eq[i]);
   end
-  if (epend.size() > RwEmitMaxPending) begin
+  if (epend.size() > RW_EMIT_MAX_PENDING) begin
     rw_fail(
         $sformatf(
         "packet %0d meets %0d emit writes, the stimulus spaces them too little", a.seq, epend.size()
@@ -1026,8 +1026,8 @@ endtask
 // back-to-back traffic through a parse graph and emit list rewritten entry by entry
 task automatic test_parser_rewrite();
   /*verilator no_inline_task*/
-  int unsigned commits = length_arg("rw_commits", RwCommits);
-  int unsigned emit_writes = length_arg("rw_emit_writes", RwEmitWrites);
+  int unsigned commits = length_arg("rw_commits", RW_COMMITS);
+  int unsigned emit_writes = length_arg("rw_emit_writes", RW_EMIT_WRITES);
   rw_each_kind = $test$plusargs("rw_each_kind");
   start(512, 100, 4, 0, 100);
   rw_make_graph();
@@ -1035,7 +1035,7 @@ task automatic test_parser_rewrite();
   rw_load();
   tb.u_drv.wait_idle();
   tb.u_drv.set_ctrl(1'b1, 1'b0, 4'd0);
-  tb.u_sb.new_program(LatShallow);
+  tb.u_sb.new_program(LATENCY_SHALLOW);
   tb.u_sb.hand_off = 1'b1;
   rw_sync_model();
   rw_deep = 1'b0;
@@ -1048,7 +1048,7 @@ task automatic test_parser_rewrite();
   tb.u_drv.wait_idle();
   tb.u_drv.set_ctrl(1'b0, 1'b1, 4'd0);
   tb.u_drv.set_ctrl(1'b1, 1'b1, 4'd0);
-  tb.u_sb.new_program(LatDeep);
+  tb.u_sb.new_program(LATENCY_DEEP);
   rw_chk.ctrl_deep = 1'b1;
   rw_deep = 1'b1;
 

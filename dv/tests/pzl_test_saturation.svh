@@ -1,8 +1,8 @@
-localparam int unsigned SatOver = 3;
-localparam logic [15:0] SatPastEnd = 16'd1024;
-localparam int unsigned SatMeterStage = 4;
-localparam logic [11:0] SatHoleRead = 12'h060;
-localparam logic [3:0] SatBadOp = 4'd6;
+localparam int unsigned SAT_OVER = 3;
+localparam logic [15:0] SAT_PAST_END = 16'd1024;
+localparam int unsigned SAT_METER_STAGE = 4;
+localparam logic [11:0] SAT_HOLE_READ = 12'h060;
+localparam logic [3:0] SAT_BAD_OP = 4'd6;
 
 longint sat_answer_errors = 0;
 longint sat_edge_ar = -1;
@@ -41,7 +41,7 @@ function automatic void sat_answer(logic [1:0] resp, logic [1:0] expected, err_s
     sat_answer_errors++;
     if (sat_answer_errors <= 10)
       $error("test: %s access answered %0d, expected %0d", source.name(), resp, expected);
-  end else if (expected == RespSlverr) begin
+  end else if (expected == RESP_SLVERR) begin
     tb.u_sb.model.raise_error(source);
   end
 endfunction
@@ -53,20 +53,21 @@ task automatic sat_one(input err_source_e source, input int unsigned index);
   case (source)
     ESRC_REFUSED: begin
       tb.u_axil.write(GLOBAL_BASE + 20'(REG_CTRL), sat_refused_ctrl(), 4'hF, resp);
-      sat_answer(resp, RespSlverr, source);
+      sat_answer(resp, RESP_SLVERR, source);
     end
     ESRC_UNCLAIMED: begin
-      tb.u_axil.write(GLOBAL_BASE + 20'(REG_CMD), eh_cmd(OP_WRITE, SatMeterStage, TBL_METER), 4'hF,
-                      resp);
-      sat_answer(resp, EhRespOkay, source);
+      tb.u_axil.write(GLOBAL_BASE + 20'(REG_CMD), eh_cmd(OP_WRITE, SAT_METER_STAGE, TBL_METER),
+                      4'hF, resp);
+      sat_answer(resp, EH_RESP_OKAY, source);
     end
     ESRC_BAD_CMD: begin
-      tb.u_axil.write(GLOBAL_BASE + 20'(REG_CMD), eh_cmd(SatBadOp, 1, TBL_ACTION_DATA), 4'hF, resp);
-      sat_answer(resp, RespSlverr, source);
+      tb.u_axil.write(GLOBAL_BASE + 20'(REG_CMD), eh_cmd(SAT_BAD_OP, 1, TBL_ACTION_DATA), 4'hF,
+                      resp);
+      sat_answer(resp, RESP_SLVERR, source);
     end
     ESRC_BAD_ACCESS: begin
-      tb.u_axil.read(GLOBAL_BASE + 20'(SatHoleRead), data, resp);
-      sat_answer(resp, RespSlverr, source);
+      tb.u_axil.read(GLOBAL_BASE + 20'(SAT_HOLE_READ), data, resp);
+      sat_answer(resp, RESP_SLVERR, source);
     end
     ESRC_BAD_HDR: begin
       while (tb.u_src.send_q.size() >= 16) @(posedge tb.clk);
@@ -132,8 +133,8 @@ task automatic test_err_saturation();
   tb.u_axil.max_delay = 0;
   tb.u_axil.ready_pct = 100;
   tb.u_drv.set_ctrl(1'b1, 1'b0, 4'd0);
-  tb.u_sb.new_program(LatShallow);
-  tb.u_drv.wr(GLOBAL_BASE + 20'(REG_CMD_ADDR), 32'(SatPastEnd));
+  tb.u_sb.new_program(LATENCY_SHALLOW);
+  tb.u_drv.wr(GLOBAL_BASE + 20'(REG_CMD_ADDR), 32'(SAT_PAST_END));
   tb.u_drv.wr(GLOBAL_BASE + 20'(REG_IRQ_EN), 32'h7F);
   eh_check("before saturation");
   started = tb.cycle;
@@ -141,22 +142,22 @@ task automatic test_err_saturation();
   // credits first, so that the bad headers do not take the ones that overflow
   fork
     begin
-      if (sat_selected(list, ESRC_CREDIT_OVF)) sat_drive(ESRC_CREDIT_OVF, ERR_COUNT_MAX + SatOver);
-      if (sat_selected(list, ESRC_BAD_HDR)) sat_drive(ESRC_BAD_HDR, ERR_COUNT_MAX + SatOver);
+      if (sat_selected(list, ESRC_CREDIT_OVF)) sat_drive(ESRC_CREDIT_OVF, ERR_COUNT_MAX + SAT_OVER);
+      if (sat_selected(list, ESRC_BAD_HDR)) sat_drive(ESRC_BAD_HDR, ERR_COUNT_MAX + SAT_OVER);
     end
     begin
       foreach (sources[i]) begin
         if (sources[i] inside {ESRC_REFUSED, ESRC_UNCLAIMED, ESRC_BAD_CMD} && sat_selected(
                 list, sources[i]
             ))
-          sat_drive(sources[i], ERR_COUNT_MAX + SatOver);
+          sat_drive(sources[i], ERR_COUNT_MAX + SAT_OVER);
       end
     end
-    if (sat_selected(list, ESRC_BAD_ACCESS)) sat_drive(ESRC_BAD_ACCESS, ERR_COUNT_MAX + SatOver);
+    if (sat_selected(list, ESRC_BAD_ACCESS)) sat_drive(ESRC_BAD_ACCESS, ERR_COUNT_MAX + SAT_OVER);
   join
   drain(400000);
-  repeat (EhSettle) @(posedge tb.clk);
-  $display("test: %s driven %0d times each in %0d clocks", list, ERR_COUNT_MAX + SatOver,
+  repeat (EH_SETTLE) @(posedge tb.clk);
+  $display("test: %s driven %0d times each in %0d clocks", list, ERR_COUNT_MAX + SAT_OVER,
            tb.cycle - started);
   expect_that(sat_answer_errors == 0, $sformatf("%0d accesses answered wrongly", sat_answer_errors
               ));
@@ -168,7 +169,7 @@ task automatic test_err_saturation();
   eh_check("saturated");
   foreach (sources[i]) if (sat_selected(list, sources[i])) sat_drive(sources[i], 2);
   drain();
-  repeat (EhSettle) @(posedge tb.clk);
+  repeat (EH_SETTLE) @(posedge tb.clk);
   foreach (sources[i]) begin
     if (sat_selected(list, sources[i]))
       sat_read_counter(sources[i], ERR_COUNT_MAX, "two more errors");
@@ -182,7 +183,7 @@ task automatic test_err_saturation();
     sat_read_counter(sources[i], 0, "cleared");
     sat_drive(sources[i], 1);
     drain();
-    repeat (EhSettle) @(posedge tb.clk);
+    repeat (EH_SETTLE) @(posedge tb.clk);
     sat_read_counter(sources[i], 1, "cleared, one error");
   end
   eh_check("cleared");
@@ -209,19 +210,19 @@ task automatic cr_fire(input err_source_e source, input longint at, output longi
     end
     ESRC_BAD_ACCESS: begin
       while (tb.cycle < at) @(negedge tb.clk);
-      tb.u_axil.read(GLOBAL_BASE + 20'(SatHoleRead), data, resp);
+      tb.u_axil.read(GLOBAL_BASE + 20'(SAT_HOLE_READ), data, resp);
       taken = sat_edge_ar;
     end
     default: begin
       logic [31:0] value;
       logic [19:0] addr;
       addr  = GLOBAL_BASE + 20'(REG_CMD);
-      value = eh_cmd(OP_WRITE, SatMeterStage, TBL_METER);
+      value = eh_cmd(OP_WRITE, SAT_METER_STAGE, TBL_METER);
       if (source == ESRC_REFUSED) begin
         addr  = GLOBAL_BASE + 20'(REG_CTRL);
         value = sat_refused_ctrl();
       end else if (source == ESRC_BAD_CMD) begin
-        value = eh_cmd(SatBadOp, 1, TBL_ACTION_DATA);
+        value = eh_cmd(SAT_BAD_OP, 1, TBL_ACTION_DATA);
       end
       while (tb.cycle < at) @(negedge tb.clk);
       tb.u_axil.write(addr, value, 4'hF, resp);
@@ -239,12 +240,12 @@ task automatic cr_clear(input logic [11:0] offset, input err_source_e source, in
   tb.u_axil.write(GLOBAL_BASE + 20'(offset), 32'(1) << source, 4'hF, resp);
   cr_answer_edge = tb.cycle;
   taken = eh_edge_aw > eh_edge_w ? eh_edge_aw : eh_edge_w;
-  expect_that(resp == EhRespOkay, $sformatf("clear write %03h answered %0d", offset, resp));
+  expect_that(resp == EH_RESP_OKAY, $sformatf("clear write %03h answered %0d", offset, resp));
 endtask
 
 task automatic cr_quiet(input err_source_e source);
   if (source == ESRC_UNCLAIMED) tb.u_drv.wait_cmd_idle();
-  repeat (EhSettle) @(posedge tb.clk);
+  repeat (EH_SETTLE) @(posedge tb.clk);
 endtask
 
 // edges from the port event of an error to o_irq rising, and from it to its write answer
@@ -401,8 +402,8 @@ task automatic test_err_clear_race();
   tb.u_axil.max_delay = 0;
   tb.u_axil.ready_pct = 100;
   tb.u_drv.set_ctrl(1'b1, 1'b0, 4'd0);
-  tb.u_sb.new_program(LatShallow);
-  tb.u_drv.wr(GLOBAL_BASE + 20'(REG_CMD_ADDR), 32'(SatPastEnd));
+  tb.u_sb.new_program(LATENCY_SHALLOW);
+  tb.u_drv.wr(GLOBAL_BASE + 20'(REG_CMD_ADDR), 32'(SAT_PAST_END));
   sat_credits(0);
   tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_CREDITS), 32'(CREDITS_MAX));
   cr_clear_lag(clear_lag, clear_answer);

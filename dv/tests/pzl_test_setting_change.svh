@@ -1,5 +1,5 @@
-localparam int unsigned ScStage = 1;
-localparam int unsigned ScAfter = 400;
+localparam int unsigned SC_STAGE = 1;
+localparam int unsigned SC_AFTER = 400;
 
 bit sc_feed = 1'b0;
 int unsigned sc_accepted_writes = 0;
@@ -84,7 +84,7 @@ task automatic sc_trial(input bit parse_depth, input int offset);
     addr = GLOBAL_BASE + 20'(REG_CTRL);
     data = (32'(1) << CTRL_ENABLE_BIT) | (32'(!tb.u_sb.model.deep_mode()) << CTRL_DEEP_BIT);
   end else begin
-    addr = tb.u_drv.stage_addr(ScStage, SREG_DEPENDENCY);
+    addr = tb.u_drv.stage_addr(SC_STAGE, SREG_DEPENDENCY);
     data = tb.u_sb.model.reg_read(addr) == 32'd0 ? 32'd2 : 32'd0;
   end
 
@@ -118,13 +118,13 @@ task automatic sc_trial(input bit parse_depth, input int offset);
       join
     end
   join
-  expect_that(resp == (expect_okay ? EhRespOkay : RespSlverr), $sformatf(
+  expect_that(resp == (expect_okay ? EH_RESP_OKAY : RESP_SLVERR), $sformatf(
               "%s write taken at %0d, credits from %0d: answered %0d, expected %0d",
               parse_depth ? "parse depth" : "dependency",
               taken,
               write_at + offset,
               resp,
-              expect_okay ? EhRespOkay : RespSlverr
+              expect_okay ? EH_RESP_OKAY : RESP_SLVERR
               ));
   expect_that(!expect_okay || ready_edge < 0, $sformatf(
               "%s write taken at %0d and answered at %0d: o_hdr_ready high at %0d",
@@ -139,10 +139,10 @@ task automatic sc_trial(input bit parse_depth, input int offset);
               taken,
               idle_clocks
               ));
-  if (resp == RespSlverr) tb.u_sb.model.raise_error(ESRC_REFUSED);
+  if (resp == RESP_SLVERR) tb.u_sb.model.raise_error(ESRC_REFUSED);
   if (expect_okay) sc_accepted_writes++;
   else sc_refused_writes++;
-  repeat (ScAfter) @(posedge tb.clk);
+  repeat (SC_AFTER) @(posedge tb.clk);
   $display("test: %s write taken at %0d, credits from %0d, answered %0d at %0d, next header at %0d",
            parse_depth ? "parse depth" : "dependency", taken, write_at + offset, resp, answered,
            sc_next_accept(taken));
@@ -155,7 +155,7 @@ task automatic test_setting_change();
   int offsets[$];
   start(64, 100, 8, 0, 100);
   u_prog.load_l2l3(1'b0);
-  tb.u_sb.new_program(LatShallow);
+  tb.u_sb.new_program(LATENCY_SHALLOW);
   tb.u_axil.max_delay = 0;
   tb.u_axil.ready_pct = 100;
   sc_feed_start();

@@ -1,18 +1,18 @@
-localparam int unsigned SrInitClocks = 8193;
-localparam int unsigned SrMaxCredits = 4095;
-localparam int unsigned SrCounterMax = 65535;
-localparam logic [6:0] SrErrChecked = 7'h6F;
-localparam int unsigned SrReentryOffset = 20;
-localparam int unsigned SrStage = 9;
-localparam int unsigned SrAdRow = 4000;
-localparam int unsigned SrSaluRow = 200;
+localparam int unsigned SR_INIT_CLOCKS = 8193;
+localparam int unsigned SR_MAX_CREDITS = 4095;
+localparam int unsigned SR_COUNTER_MAX = 65535;
+localparam logic [6:0] SR_ERR_CHECKED = 7'h6F;
+localparam int unsigned SR_REENTRY_OFFSET = 20;
+localparam int unsigned SR_STAGE = 9;
+localparam int unsigned SR_AD_ROW = 4000;
+localparam int unsigned SR_SALU_ROW = 200;
 
 // causes of a clock with o_hdr_ready low
-localparam int unsigned SrCauseSlot = 0;
-localparam int unsigned SrCauseClearIdle = 1;
-localparam int unsigned SrCauseReentry = 2;
-localparam int unsigned SrCauseSetting = 3;
-localparam int unsigned SrCauses = 4;
+localparam int unsigned SR_CAUSE_SLOT = 0;
+localparam int unsigned SR_CAUSE_CLEAR_IDLE = 1;
+localparam int unsigned SR_CAUSE_REENTRY = 2;
+localparam int unsigned SR_CAUSE_SETTING = 3;
+localparam int unsigned SR_CAUSES = 4;
 
 typedef struct {
   logic [19:0] addr;
@@ -108,7 +108,7 @@ longint      sr_read_checked = 0;
 longint      sr_read_bad = 0;
 longint      sr_resp_checked = 0;
 longint      sr_resp_bad = 0;
-longint      sr_low      [SrCauses];
+longint      sr_low      [SR_CAUSES];
 longint      sr_low_credit = 0;
 longint      sr_offered_high = 0;
 longint      sr_slots = 0;
@@ -147,7 +147,7 @@ function automatic bit sr_flip_pending(longint t);
 endfunction
 
 function automatic bit sr_init_done(longint t);
-  return sr_r >= 0 && t >= sr_r + SrInitClocks;
+  return sr_r >= 0 && t >= sr_r + SR_INIT_CLOCKS;
 endfunction
 
 function automatic bit sr_claimed(longint t, int unsigned cause);
@@ -161,7 +161,7 @@ endfunction
 
 function automatic longint sr_free_clock(longint from_clock);
   longint t = from_clock;
-  while (sr_claimed(t, SrCauseReentry)) t++;
+  while (sr_claimed(t, SR_CAUSE_REENTRY)) t++;
   return t;
 endfunction
 
@@ -304,7 +304,7 @@ function automatic void sr_write_checked(longint t);
                  (offset >= REG_STAGING && offset < REG_STAGING + 12'(4 * STAGING_WORDS))) begin
       longint apply = t;
       if (apply < sr_busy_end) apply = sr_busy_end;
-      if (apply < sr_r + SrInitClocks) apply = sr_r + SrInitClocks;
+      if (apply < sr_r + SR_INIT_CLOCKS) apply = sr_r + SR_INIT_CLOCKS;
       if (apply != t) sr_held++;
       w.response = apply + 1;
       if (offset == REG_CMD && sr_bad_cmd(w.data)) begin
@@ -319,8 +319,8 @@ function automatic void sr_write_checked(longint t);
         w.slverr = 1'b1;
         sr_add_raise(t + 1, ERR_REFUSED_BIT);
       end else begin
-        sr_add_claim(t, SrCauseSetting);
-        sr_add_claim(t + 1, SrCauseSetting);
+        sr_add_claim(t, SR_CAUSE_SETTING);
+        sr_add_claim(t + 1, SR_CAUSE_SETTING);
       end
     end else if (offset == REG_ERR_STATUS) begin
       sr_status_clear |= w.data[6:0];
@@ -354,7 +354,7 @@ function automatic void sr_write_response(longint t, logic [1:0] resp);
                       w.addr, w.data, w.check, t, w.response));
   end
   if (w.addr[19:12] == 0 || w.slverr) begin
-    if ((resp == RespSlverr) != w.slverr) begin
+    if ((resp == RESP_SLVERR) != w.slverr) begin
       sr_resp_bad++;
       sr_fail($sformatf("write %05h of %08h strb %h in clock %0d answered %0d", w.addr, w.data,
                         w.strb, w.check, resp));
@@ -363,7 +363,7 @@ function automatic void sr_write_response(longint t, logic [1:0] resp);
   if (!w.timed) begin
     if (w.addr[19:16] == 4'h2 && offset == SREG_DEPENDENCY && !sr_expect_refuse &&
         sr_setting_hold != 0) begin
-      sr_add_claim(t, SrCauseSetting);
+      sr_add_claim(t, SR_CAUSE_SETTING);
       sr_setting_hold--;
     end
     return;
@@ -380,19 +380,19 @@ function automatic void sr_write_response(longint t, logic [1:0] resp);
     REG_CMD: begin
       sr_cmd_t c;
       longint latency;
-      latency = sr_deep ? LatDeep : LatShallow;
+      latency = sr_deep ? LATENCY_DEEP : LATENCY_SHALLOW;
       sr_cmd_reg = w.data & 32'hF77;
       c.op = w.data[2:0];
       c.response = t;
       c.slot = sr_free_clock(t + 1);
       if (c.slot != t + 1) sr_slots_moved++;
-      sr_add_claim(c.slot, SrCauseSlot);
+      sr_add_claim(c.slot, SR_CAUSE_SLOT);
       sr_slots++;
       if (c.op == OP_READ_CLEAR) begin
         longint idle;
         idle = sr_free_clock(c.slot + 1);
         if (idle != c.slot + 1) sr_idles_moved++;
-        sr_add_claim(idle, SrCauseClearIdle);
+        sr_add_claim(idle, SR_CAUSE_CLEAR_IDLE);
       end
       c.done = (c.op == OP_WRITE) ? c.slot + 1 : c.slot + latency - 6;
       if (c.op != OP_FLIP && sr_unclaimed_addr(w.data[7:4], sr_cmd_addr[15:0])) begin
@@ -435,7 +435,7 @@ always @(posedge tb.clk) begin
       for (int b = 0; b < ERR_BITS; b++) begin
         if (sr_inc.exists(8 * t + b)) begin
           sr_count[b] += sr_inc[8*t+b];
-          if (sr_count[b] > SrCounterMax) sr_count[b] = SrCounterMax;
+          if (sr_count[b] > SR_COUNTER_MAX) sr_count[b] = SR_COUNTER_MAX;
           sr_inc.delete(8 * t + b);
         end
       end
@@ -455,7 +455,7 @@ always @(posedge tb.clk) begin
             sr_resp_bad++;
             sr_fail($sformatf("global read %05h in clock %0d answered in %0d", r.addr, r.ar, t));
           end
-          if (r.global && (tb.axil_rresp == RespSlverr) != r.slverr) begin
+          if (r.global && (tb.axil_rresp == RESP_SLVERR) != r.slverr) begin
             sr_resp_bad++;
             sr_fail($sformatf("global read %05h in clock %0d answered %0d", r.addr, r.ar,
                               tb.axil_rresp));
@@ -494,11 +494,11 @@ always @(posedge tb.clk) begin
         sr_w_done  = 1'b0;
         sr_write_checked(t);
       end
-      if (sr_setting_hold != 0) sr_add_claim(t, SrCauseSetting);
+      if (sr_setting_hold != 0) sr_add_claim(t, SR_CAUSE_SETTING);
 
       // the header port and the interrupt in clock t
       sr_clocks++;
-      ready_rule = t > sr_r + SrInitClocks && sr_enable && sr_credits != 0 &&
+      ready_rule = t > sr_r + SR_INIT_CLOCKS && sr_enable && sr_credits != 0 &&
           !(sr_claim.exists(t) && sr_claim[t] != 0);
       if (tb.hdr_ready !== ready_rule) begin
         sr_ready_bad++;
@@ -509,7 +509,7 @@ always @(posedge tb.clk) begin
       end
       if (!ready_rule) begin
         if (sr_claim.exists(t))
-          for (int c = 0; c < SrCauses; c++) if (sr_claim[t][c]) sr_low[c]++;
+          for (int c = 0; c < SR_CAUSES; c++) if (sr_claim[t][c]) sr_low[c]++;
         if (sr_credits == 0) sr_low_credit++;
       end else if (tb.hdr_valid) begin
         sr_offered_high++;
@@ -529,12 +529,12 @@ always @(posedge tb.clk) begin
       begin
         int n;
         n = int'(sr_credits) + int'(tb.tm_credit) - int'(accept);
-        if (n > int'(SrMaxCredits)) begin
-          n = SrMaxCredits;
+        if (n > int'(SR_MAX_CREDITS)) begin
+          n = SR_MAX_CREDITS;
           sr_overflows++;
           sr_add_raise(t + 2, ERR_CREDIT_OVF_BIT);
         end
-        if (tb.tm_credit && accept && sr_credits == SrMaxCredits) sr_full_accepts++;
+        if (tb.tm_credit && accept && sr_credits == SR_MAX_CREDITS) sr_full_accepts++;
         sr_credits = n;
       end
 
@@ -575,7 +575,7 @@ always @(negedge tb.clk) begin
           sr_add_raise(a.cycle + 3, ERR_BAD_HDR_BIT);
         end else if (sr_deep && re_second_pass(a.hdr)) begin
           sr_reentries++;
-          sr_add_claim(a.cycle + SrReentryOffset, SrCauseReentry);
+          sr_add_claim(a.cycle + SR_REENTRY_OFFSET, SR_CAUSE_REENTRY);
         end
         if (sr_mt_on) begin
           if (!sr_mt_set || (a.hdr.timestamp - sr_mt_held) < 48'h8000_0000_0000)
@@ -674,17 +674,17 @@ task automatic sr_reset_values();
   tb.u_drv.rd_expect(DIGEST_BASE + 20'(GREG_SENT), 32'd0);
   tb.u_drv.rd_expect(DIGEST_BASE + 20'(GREG_DROP_TOKEN), 32'd0);
   tb.u_drv.rd_expect(DIGEST_BASE + 20'(GREG_DROP_FULL), 32'd0);
-  expect_that(tb.cycle < sr_r + SrInitClocks - 40, $sformatf(
+  expect_that(tb.cycle < sr_r + SR_INIT_CLOCKS - 40, $sformatf(
               "reset reads ran to clock %0d, past initialization", tb.cycle - sr_r));
 
   // busy during initialization, init_done around its first clock, and the held write applied
   // at its end
-  sr_read_at(sr_global(REG_CMD_STATUS), sr_r + SrInitClocks - 20, value);
-  sr_read_at(sr_global(REG_STAGING), sr_r + SrInitClocks - 4, value);
+  sr_read_at(sr_global(REG_CMD_STATUS), sr_r + SR_INIT_CLOCKS - 20, value);
+  sr_read_at(sr_global(REG_STAGING), sr_r + SR_INIT_CLOCKS - 4, value);
   expect_that(value == 0, $sformatf("STAGING[0] before its held write reads %08h", value));
-  sr_read_at(sr_global(REG_STATUS), sr_r + SrInitClocks - 1, value);
-  sr_read_at(sr_global(REG_STATUS), sr_r + SrInitClocks + 1, value);
-  sr_read_at(sr_global(REG_STAGING), sr_r + SrInitClocks + 3, value);
+  sr_read_at(sr_global(REG_STATUS), sr_r + SR_INIT_CLOCKS - 1, value);
+  sr_read_at(sr_global(REG_STATUS), sr_r + SR_INIT_CLOCKS + 1, value);
+  sr_read_at(sr_global(REG_STAGING), sr_r + SR_INIT_CLOCKS + 3, value);
   expect_that(value == 32'h5EED_0001, $sformatf("STAGING[0] after its held write reads %08h", value));
   sr_wait_writes();
   tb.u_drv.wr(sr_global(REG_CTRL), 32'h0);
@@ -732,12 +732,12 @@ task automatic sr_command_at(input ctrl_op_e op, input int unsigned table_id,
   logic [31:0] value;
   longint check;
   longint latency;
-  latency = sr_deep ? LatDeep : LatShallow;
+  latency = sr_deep ? LATENCY_DEEP : LATENCY_SHALLOW;
   tb.u_drv.wr(sr_global(REG_CMD_ADDR), 32'(addr));
   @(negedge tb.clk);
   check = tb.cycle + 1;
-  sr_write_at(sr_global(REG_CMD), (32'(SrStage) << CMD_STAGE_LSB) | (32'(table_id) << CMD_TABLE_LSB) |
-                                  32'(op), check);
+  sr_write_at(sr_global(REG_CMD), (32'(SR_STAGE) << CMD_STAGE_LSB) |
+                                  (32'(table_id) << CMD_TABLE_LSB) | 32'(op), check);
   // response in check + 1, slot in check + 2
   if (reg_offset < 0)
     sr_read_at(reg_addr, check + 2 + latency + reg_offset, value);
@@ -757,26 +757,26 @@ task automatic sr_commands();
   logic [31:0] row_word;
   longint slot;
   longint latency;
-  latency = sr_deep ? LatDeep : LatShallow;
+  latency = sr_deep ? LATENCY_DEEP : LATENCY_SHALLOW;
 
   // busy from the response, slot in the next clock, clear after it
   for (int offset = 0; offset < 3; offset++)
-    sr_command_at(OP_WRITE, TBL_ACTION_DATA, 16'(SrAdRow), offset, sr_global(REG_CMD_STATUS));
+    sr_command_at(OP_WRITE, TBL_ACTION_DATA, 16'(SR_AD_ROW), offset, sr_global(REG_CMD_STATUS));
 
   // a read: busy and staging around the return
-  tb.u_drv.ad_write(SrStage, SrAdRow + 1, {8{32'hC0DE_0000 + 32'(SrAdRow)}});
-  row_word = 32'hC0DE_0000 + 32'(SrAdRow);
+  tb.u_drv.ad_write(SR_STAGE, SR_AD_ROW + 1, {8{32'hC0DE_0000 + 32'(SR_AD_ROW)}});
+  row_word = 32'hC0DE_0000 + 32'(SR_AD_ROW);
   for (int offset = -8; offset <= -6; offset++) begin
     tb.u_drv.wr(sr_global(REG_STAGING), 32'hDEAD_0000 + 32'(offset + 8));
-    sr_command_at(OP_READ, TBL_ACTION_DATA, 16'(SrAdRow + 1), offset, sr_global(REG_CMD_STATUS));
+    sr_command_at(OP_READ, TBL_ACTION_DATA, 16'(SR_AD_ROW + 1), offset, sr_global(REG_CMD_STATUS));
   end
   for (int offset = -7; offset <= -6; offset++) begin
     tb.u_drv.wr(sr_global(REG_STAGING), 32'hBEEF_0000);
     tb.u_drv.staging_known[0] = 1'b0;
-    tb.u_drv.wr(sr_global(REG_CMD_ADDR), 32'(SrAdRow + 1));
+    tb.u_drv.wr(sr_global(REG_CMD_ADDR), 32'(SR_AD_ROW + 1));
     @(negedge tb.clk);
     slot = tb.cycle + 3;
-    sr_write_at(sr_global(REG_CMD), (32'(SrStage) << CMD_STAGE_LSB) |
+    sr_write_at(sr_global(REG_CMD), (32'(SR_STAGE) << CMD_STAGE_LSB) |
                                     (32'(TBL_ACTION_DATA) << CMD_TABLE_LSB) | 32'(OP_READ),
                 tb.cycle + 1);
     sr_read_at(sr_global(REG_STAGING), slot + latency + offset, value);
@@ -788,10 +788,10 @@ task automatic sr_commands();
   end
 
   // a staging write held behind a read, and a command held behind a write
-  tb.u_drv.wr(sr_global(REG_CMD_ADDR), 32'(SrAdRow + 1));
+  tb.u_drv.wr(sr_global(REG_CMD_ADDR), 32'(SR_AD_ROW + 1));
   @(negedge tb.clk);
   slot = tb.cycle + 3;
-  sr_write_at(sr_global(REG_CMD), (32'(SrStage) << CMD_STAGE_LSB) |
+  sr_write_at(sr_global(REG_CMD), (32'(SR_STAGE) << CMD_STAGE_LSB) |
                                   (32'(TBL_ACTION_DATA) << CMD_TABLE_LSB) | 32'(OP_READ),
               tb.cycle + 1);
   sr_wait_writes();
@@ -803,7 +803,7 @@ task automatic sr_commands();
   sr_wait_writes();
   void'(tb.u_sb.read_q.pop_front());
   for (int i = 0; i < STAGING_WORDS; i++) tb.u_drv.staging_known[i] = 1'b0;
-  for (int i = 0; i < 3; i++) tb.u_drv.ad_write(SrStage, SrAdRow + 2 + i, {8{32'(i)}});
+  for (int i = 0; i < 3; i++) tb.u_drv.ad_write(SR_STAGE, SR_AD_ROW + 2 + i, {8{32'(i)}});
   tb.u_drv.wait_cmd_idle();
 endtask
 
@@ -813,8 +813,8 @@ task automatic sr_commands_closed();
   drain();
   tb.u_drv.set_ctrl(1'b0, 1'b0, 4'd0);
   for (int offset = 0; offset < 3; offset++)
-    sr_command_at(OP_WRITE, TBL_ACTION_DATA, 16'(SrAdRow), offset, sr_global(REG_CMD_STATUS));
-  sr_command_at(OP_READ, TBL_ACTION_DATA, 16'(SrAdRow), -6, sr_global(REG_CMD_STATUS));
+    sr_command_at(OP_WRITE, TBL_ACTION_DATA, 16'(SR_AD_ROW), offset, sr_global(REG_CMD_STATUS));
+  sr_command_at(OP_READ, TBL_ACTION_DATA, 16'(SR_AD_ROW), -6, sr_global(REG_CMD_STATUS));
   tb.u_drv.set_ctrl(1'b1, 1'b0, 4'd0);
 
   // credits run out
@@ -825,8 +825,8 @@ task automatic sr_commands_closed();
   repeat (200) @(posedge tb.clk);
   expect_that(sr_credits == 0 && tb.u_src.send_q.size() != 0, "credits never ran out");
   for (int offset = 0; offset < 3; offset++)
-    sr_command_at(OP_WRITE, TBL_ACTION_DATA, 16'(SrAdRow), offset, sr_global(REG_CMD_STATUS));
-  sr_command_at(OP_READ, TBL_ACTION_DATA, 16'(SrAdRow), -7, sr_global(REG_CMD_STATUS));
+    sr_command_at(OP_WRITE, TBL_ACTION_DATA, 16'(SR_AD_ROW), offset, sr_global(REG_CMD_STATUS));
+  sr_command_at(OP_READ, TBL_ACTION_DATA, 16'(SR_AD_ROW), -7, sr_global(REG_CMD_STATUS));
   tb.u_tm.grant_enable = 1'b1;
   drain();
 endtask
@@ -852,11 +852,12 @@ task automatic sr_stretch(input int unsigned headers, input int unsigned max_vla
   end
   while (tb.u_src.send_q.size() > 40) begin
     case ($urandom_range(5, 0))
-      0, 1: tb.u_drv.ad_write(SrStage, SrAdRow + $urandom_range(7, 0), {8{$urandom}});
-      2: tb.u_drv.table_read(SrStage, TBL_ACTION_DATA, 16'(SrAdRow + $urandom_range(7, 0)), 8, 1'b0,
-                             data);
+      0, 1: tb.u_drv.ad_write(SR_STAGE, SR_AD_ROW + $urandom_range(7, 0), {8{$urandom}});
+      2: tb.u_drv.table_read(SR_STAGE, TBL_ACTION_DATA, 16'(SR_AD_ROW + $urandom_range(7, 0)), 8,
+                             1'b0, data);
       default:
-      tb.u_drv.table_read(SrStage, TBL_SALU0, 16'(SrSaluRow + $urandom_range(3, 0)), 4, 1'b1, data);
+      tb.u_drv.table_read(SR_STAGE, TBL_SALU0, 16'(SR_SALU_ROW + $urandom_range(3, 0)), 4, 1'b1,
+                          data);
     endcase
     repeat ($urandom_range(6, 0)) @(posedge tb.clk);
   end
@@ -875,7 +876,7 @@ task automatic sr_errors();
   logic [31:0] value;
   longint c;
   longint latency;
-  latency = sr_deep ? LatDeep : LatShallow;
+  latency = sr_deep ? LATENCY_DEEP : LATENCY_SHALLOW;
   tb.u_drv.wr(sr_global(REG_IRQ_EN), 32'h6F);
 
   // bad access and bad command: the response clock, and the clock before it
@@ -900,8 +901,8 @@ task automatic sr_errors();
   end
 
   // wstrb other than all ones, to CMD while a command is busy
-  tb.u_drv.wr(sr_global(REG_CMD_ADDR), 32'(SrAdRow));
-  tb.u_drv.wr(sr_global(REG_CMD), (32'(SrStage) << CMD_STAGE_LSB) |
+  tb.u_drv.wr(sr_global(REG_CMD_ADDR), 32'(SR_AD_ROW));
+  tb.u_drv.wr(sr_global(REG_CMD), (32'(SR_STAGE) << CMD_STAGE_LSB) |
                                   (32'(TBL_ACTION_DATA) << CMD_TABLE_LSB) | 32'(OP_READ));
   @(negedge tb.clk);
   sr_write_at(sr_global(REG_CMD), 32'h1, tb.cycle + 1, 4'h3);
@@ -926,8 +927,8 @@ task automatic sr_errors();
     tb.u_drv.wr(sr_global(REG_CMD_ADDR), 32'(16'h0100 + 16'(i)));
     @(negedge tb.clk);
     c = tb.cycle + 1;
-    sr_write_at(sr_global(REG_CMD), (32'(SrStage) << CMD_STAGE_LSB) | (32'(TBL_STASH) << CMD_TABLE_LSB) |
-                                    32'(OP_WRITE), c);
+    sr_write_at(sr_global(REG_CMD), (32'(SR_STAGE) << CMD_STAGE_LSB) |
+                                    (32'(TBL_STASH) << CMD_TABLE_LSB) | 32'(OP_WRITE), c);
     sr_err_read(REG_ERR_STATUS, c + 2 + latency - 7 + i);
     sr_err_read(REG_CMD_STATUS, tb.cycle + 2);
     sr_wait_writes();
@@ -998,11 +999,11 @@ task automatic sr_bad_commands();
   logic [31:0] bad[$];
   bad = '{32'h0000_0000, 32'h0000_0005, 32'h0000_0006, 32'h0000_0007, 32'h0000_09A1,
           32'h0000_0C22, 32'h0000_0F03, 32'h0000_0AF1};
-  tb.u_drv.command(OP_WRITE, SrStage, TBL_INSTR, 16'(5 * 16 + 14));
+  tb.u_drv.command(OP_WRITE, SR_STAGE, TBL_INSTR, 16'(5 * 16 + 14));
   tb.u_drv.wait_cmd_idle();
-  repeat (LatShallow) @(posedge tb.clk);
+  repeat (LATENCY_SHALLOW) @(posedge tb.clk);
   foreach (bad[i]) begin
-    tb.u_drv.wr_expect(sr_global(REG_CMD), bad[i], 4'hF, RespSlverr);
+    tb.u_drv.wr_expect(sr_global(REG_CMD), bad[i], 4'hF, RESP_SLVERR);
     sr_err_read(REG_CMD, tb.cycle + 2);
     sr_err_read(REG_CMD_STATUS, tb.cycle + 2);
   end
@@ -1031,7 +1032,7 @@ task automatic sr_deep_mode();
   tb.u_drv.wait_idle();
   tb.u_drv.set_ctrl(1'b0, 1'b1, 4'd0);
   tb.u_drv.set_ctrl(1'b1, 1'b1, 4'd0);
-  tb.u_sb.new_program(LatDeep);
+  tb.u_sb.new_program(LATENCY_DEEP);
   moved_before = sr_slots_moved;
   sr_stretch(length_arg("sr_deep", 2000), 13);
   expect_that(sr_slots_moved > moved_before, "no command slot was moved by a second pass");
@@ -1040,7 +1041,7 @@ task automatic sr_deep_mode();
   tb.u_drv.wait_idle();
   tb.u_drv.set_ctrl(1'b0, 1'b0, 4'd0);
   tb.u_drv.set_ctrl(1'b1, 1'b0, 4'd0);
-  tb.u_sb.new_program(LatShallow);
+  tb.u_sb.new_program(LATENCY_SHALLOW);
 endtask
 
 // rule 9: a credit returned at 4,095 in the clock a header is accepted, then one dropped
@@ -1051,14 +1052,14 @@ task automatic sr_credit_full();
   drain();
   tb.u_tm.grant_enable = 1'b0;
   repeat (10) @(posedge tb.clk);
-  tb.u_tm.places = SrMaxCredits;
+  tb.u_tm.places = SR_MAX_CREDITS;
   tb.u_tm.release_due.delete();
-  tb.u_tm.free_places = SrMaxCredits - sr_credits;
+  tb.u_tm.free_places = SR_MAX_CREDITS - sr_credits;
   tb.u_tm.hold_min = 0;
   tb.u_tm.hold_max = 0;
   tb.u_tm.credit_pct = 100;
   tb.u_tm.grant_enable = 1'b1;
-  while (sr_credits != SrMaxCredits) @(posedge tb.clk);
+  while (sr_credits != SR_MAX_CREDITS) @(posedge tb.clk);
   repeat (10) @(posedge tb.clk);
   accepts_before = sr_full_accepts;
   for (int i = 0; i < 2; i++) begin
@@ -1070,7 +1071,7 @@ task automatic sr_credit_full();
     expect_that(sr_last_accept == c, $sformatf("header accepted in clock %0d, offered for %0d",
                                                sr_last_accept, c));
     // its place comes back and the credit is dropped
-    sr_err_read(REG_ERR_STATUS, c + LatShallow + 2 + i);
+    sr_err_read(REG_ERR_STATUS, c + LATENCY_SHALLOW + 2 + i);
     sr_err_read(REG_CREDIT_OVF, tb.cycle + 2);
     drain();
     tb.u_drv.wr(sr_global(REG_ERR_STATUS), 32'h7F);
@@ -1085,16 +1086,16 @@ task automatic sr_second_reset();
   logic [31:0] value;
   tb.block_reset(8);
   @(negedge tb.clk);
-  sr_write_at(sr_global(REG_CMD), (32'(SrStage) << CMD_STAGE_LSB) |
+  sr_write_at(sr_global(REG_CMD), (32'(SR_STAGE) << CMD_STAGE_LSB) |
                                   (32'(TBL_ACTION_DATA) << CMD_TABLE_LSB) | 32'(OP_WRITE),
               sr_r + 3);
   sr_read_at(sr_global(REG_CMD_STATUS), sr_r + 100, value);
-  sr_read_at(sr_global(REG_STATUS), sr_r + SrInitClocks - 2, value);
-  sr_read_at(sr_global(REG_STATUS), sr_r + SrInitClocks, value);
-  sr_read_at(sr_global(REG_CMD_STATUS), sr_r + SrInitClocks + 2, value);
-  sr_read_at(sr_global(REG_CMD_STATUS), sr_r + SrInitClocks + 4, value);
+  sr_read_at(sr_global(REG_STATUS), sr_r + SR_INIT_CLOCKS - 2, value);
+  sr_read_at(sr_global(REG_STATUS), sr_r + SR_INIT_CLOCKS, value);
+  sr_read_at(sr_global(REG_CMD_STATUS), sr_r + SR_INIT_CLOCKS + 2, value);
+  sr_read_at(sr_global(REG_CMD_STATUS), sr_r + SR_INIT_CLOCKS + 4, value);
   sr_wait_writes();
-  expect_that(sr_last_slot == sr_r + SrInitClocks + 2, $sformatf(
+  expect_that(sr_last_slot == sr_r + SR_INIT_CLOCKS + 2, $sformatf(
               "command held through initialization entered in clock R+%0d", sr_last_slot - sr_r));
   for (int i = 0; i < STAGING_WORDS; i++) tb.u_drv.staging_known[i] = 1'b0;
   repeat (200) @(posedge tb.clk);
@@ -1120,7 +1121,7 @@ task automatic test_spec_rules();
   sr_reset_values();
 
   u_prog.load_l2l3(1'b0);
-  tb.u_sb.new_program(LatShallow);
+  tb.u_sb.new_program(LATENCY_SHALLOW);
   $display("test: meter time at clock %0d", tb.cycle);
   sr_meter_time();
   $display("test: commands at clock %0d", tb.cycle);
@@ -1142,8 +1143,8 @@ task automatic test_spec_rules();
   sr_second_reset();
 
   $display("test: %0d clocks compared, o_hdr_ready low for slots %0d, clear idles %0d, second passes %0d, setting changes %0d, no credit %0d; %0d offered clocks with o_hdr_ready high",
-           sr_clocks, sr_low[SrCauseSlot], sr_low[SrCauseClearIdle], sr_low[SrCauseReentry],
-           sr_low[SrCauseSetting], sr_low_credit, sr_offered_high);
+           sr_clocks, sr_low[SR_CAUSE_SLOT], sr_low[SR_CAUSE_CLEAR_IDLE], sr_low[SR_CAUSE_REENTRY],
+           sr_low[SR_CAUSE_SETTING], sr_low_credit, sr_offered_high);
   $display("test: %0d command slots (%0d moved by a second pass, %0d clear idles moved), %0d held writes, %0d second passes, %0d bad headers (%0d in deep mode)",
            sr_slots, sr_slots_moved, sr_idles_moved, sr_held, sr_reentries, sr_bad_hdrs,
            sr_bad_hdr_deep);
@@ -1155,8 +1156,9 @@ task automatic test_spec_rules();
   expect_that(sr_read_bad == 0 && sr_resp_bad == 0, $sformatf(
               "%0d reads and %0d responses against the rules", sr_read_bad, sr_resp_bad));
   expect_that(sr_mt_bad == 0, $sformatf("%0d meter times against the rule", sr_mt_bad));
-  expect_that(sr_low[SrCauseSlot] > 100 && sr_low[SrCauseClearIdle] > 20 &&
-              sr_low[SrCauseReentry] > 100 && sr_low[SrCauseSetting] >= 4 && sr_low_credit > 100,
+  expect_that(sr_low[SR_CAUSE_SLOT] > 100 && sr_low[SR_CAUSE_CLEAR_IDLE] > 20 &&
+              sr_low[SR_CAUSE_REENTRY] > 100 && sr_low[SR_CAUSE_SETTING] >= 4 &&
+              sr_low_credit > 100,
               "a cause of o_hdr_ready low was not reached often enough");
   expect_that(sr_idles_moved > 0 && sr_held > 10 && sr_overflows == 2 && sr_bad_hdr_deep > 5,
               "a case of the rules was not reached");

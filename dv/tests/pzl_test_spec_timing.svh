@@ -24,17 +24,17 @@ typedef struct {
   int          status;
 } sp_rec_exp_t;
 
-localparam int unsigned SpLatency = 136;
-localparam int unsigned SpWindow = 24;
-localparam int unsigned SpRingDelay = 17;
-localparam longint SpRecordUnits = 65536;
-localparam int unsigned SpFifoRecords = 16;
+localparam int unsigned SP_LATENCY = 136;
+localparam int unsigned SP_WINDOW = 24;
+localparam int unsigned SP_RING_DELAY = 17;
+localparam longint SP_RECORD_UNITS = 65536;
+localparam int unsigned SP_FIFO_RECORDS = 16;
 
 // limiter outcome of a record
-localparam int SpRecPending = -1;
-localparam int SpRecSent = 0;
-localparam int SpRecToken = 1;
-localparam int SpRecFull = 2;
+localparam int SP_REC_PENDING = -1;
+localparam int SP_REC_SENT = 0;
+localparam int SP_REC_TOKEN = 1;
+localparam int SP_REC_FULL = 2;
 
 bit          sp_active = 1'b0;
 
@@ -116,8 +116,8 @@ endfunction
 function automatic logic [31:0] sp_rule_value(logic [11:0] register, longint ar);
   case (register)
     REG_IN_FLIGHT:
-    return 32'(sp_count_window(1'b0, ar - SpLatency, ar - 1) +
-               sp_count_window(1'b1, ar - SpLatency, ar - 1));
+    return 32'(sp_count_window(1'b0, ar - SP_LATENCY, ar - 1) +
+               sp_count_window(1'b1, ar - SP_LATENCY, ar - 1));
     REG_PKT_IN: return 32'(sp_pkt_in_base + sp_count_window(1'b0, 0, ar - 1));
     default: return 32'(sp_pkt_out_base + sp_count_outputs(ar - 1));
   endcase
@@ -284,7 +284,7 @@ always @(negedge tb.clk) begin
     e.is_new = sp_r >= 0 && decider >= sp_boundary();
     e.differ = !sp_same_out(c.old_out, c.new_out) || !sp_same_dig(c.old_dig, c.new_dig);
     e.dig = e.is_new ? c.new_dig : c.old_dig;
-    e.status = SpRecPending;
+    e.status = SP_REC_PENDING;
     if (!sp_same(e.is_new ? c.new_out : c.old_out, r)) begin
       sp_out_bad++;
       if (sp_out_bad <= 10)
@@ -319,21 +319,21 @@ always @(negedge tb.clk) begin
       longint stamp;
       int     status;
       stamp = sp_arrive[sp_edge];
-      if (sp_bucket >= SpRecordUnits && sp_fifo < SpFifoRecords) begin
-        status = SpRecSent;
-        sp_bucket -= SpRecordUnits;
+      if (sp_bucket >= SP_RECORD_UNITS && sp_fifo < SP_FIFO_RECORDS) begin
+        status = SP_REC_SENT;
+        sp_bucket -= SP_RECORD_UNITS;
         sp_fifo++;
-      end else if (sp_bucket < SpRecordUnits) begin
-        status = SpRecToken;
+      end else if (sp_bucket < SP_RECORD_UNITS) begin
+        status = SP_REC_TOKEN;
       end else begin
-        status = SpRecFull;
+        status = SP_REC_FULL;
       end
       if (sp_rec.exists(stamp)) sp_rec[stamp].status = status;
       else tb_error($sformatf("spec timing: record arriving at edge %0d has no packet", sp_edge));
       sp_pred[status]++;
     end
     sp_bucket += sp_rate;
-    if (sp_bucket > sp_burst * SpRecordUnits) sp_bucket = sp_burst * SpRecordUnits;
+    if (sp_bucket > sp_burst * SP_RECORD_UNITS) sp_bucket = sp_burst * SP_RECORD_UNITS;
     if (sp_leave.exists(sp_edge)) sp_fifo -= sp_leave[sp_edge];
     sp_edge++;
   end
@@ -402,7 +402,7 @@ task automatic sp_single(input logic [11:0] first_reg, input int first_offset,
   accept = sp_hdr_clocks[$];
   expect_that(accept == predicted, $sformatf("lone header accepted in clock %0d, offered for %0d",
                                              accept, predicted));
-  sp_counter_at(second_reg, accept + SpLatency + second_offset);
+  sp_counter_at(second_reg, accept + SP_LATENCY + second_offset);
   repeat (10) @(posedge tb.clk);
 endtask
 
@@ -422,11 +422,11 @@ task automatic sp_outstanding(input bit is_flip, input logic [11:0] mask, input 
     sp_flip_clock.push_back(slot);
     sp_flip_mask.push_back(mask);
   end
-  sp_status_at(slot + SpLatency - 7 + offset, offset == 0, is_flip && offset == 0);
-  sp_counter_at(REG_IN_FLIGHT, slot + SpLatency + offset);
+  sp_status_at(slot + SP_LATENCY - 7 + offset, offset == 0, is_flip && offset == 0);
+  sp_counter_at(REG_IN_FLIGHT, slot + SP_LATENCY + offset);
   tb.u_drv.wait_cmd_idle();
   if (is_flip) begin
-    repeat (SpLatency + 10) @(posedge tb.clk);
+    repeat (SP_LATENCY + 10) @(posedge tb.clk);
     expect_that(sp_has_header(slot - 1) && sp_has_header(slot + 1), $sformatf(
                 "flip in clock %0d: no headers accepted in the clocks either side", slot));
   end else begin
@@ -435,15 +435,15 @@ task automatic sp_outstanding(input bit is_flip, input logic [11:0] mask, input 
     for (int i = 0; i < STAGING_WORDS; i++) tb.u_drv.staging_known[i] = 1'b0;
   end
   $display("test: %s slot in clock %0d, STATUS read %0d clocks after it", is_flip ? "flip" : "read",
-           slot, SpLatency - 7 + offset);
+           slot, SP_LATENCY - 7 + offset);
 endtask
 
 // a header that every register below changes: stage 0 and stage 1 hit, digest type 1
 function automatic hdr_in_t sp_packet();
   pkt_desc_t d;
   d = u_prog.base_desc();
-  d.dst_mac = u_prog.macs[$urandom_range(u_prog.NumMacs - 1, 0)];
-  d.dst_ip = u_prog.ips[3*$urandom_range(u_prog.NumIps / 3 - 1, 0)+1];
+  d.dst_mac = u_prog.macs[$urandom_range(u_prog.NUM_MACS - 1, 0)];
+  d.dst_ip = u_prog.ips[3*$urandom_range(u_prog.NUM_IPS / 3 - 1, 0)+1];
   d.proto = 8'd17;
   d.vlans = 0;
   d.ethertype = 16'h0800;
@@ -459,7 +459,7 @@ task automatic sp_wait_out();
   expect_that(tb.u_sb.exp_q.size() == 0, "packets of a window never left");
 endtask
 
-// SpWindow headers on consecutive clocks with the write's boundary near the middle
+// SP_WINDOW headers on consecutive clocks with the write's boundary near the middle
 task automatic sp_window(input sp_reg_e which, input logic [19:0] addr, input bit [31:0] reg_value,
                          input bit [31:0] model_value, input bit global, input int boundary_offset,
                          input longint rate, input longint burst);
@@ -469,8 +469,8 @@ task automatic sp_window(input sp_reg_e which, input logic [19:0] addr, input bi
   longint boundary;
   int     delay;
   string  clock_kind;
-  delay = global ? 1 : SpRingDelay;
-  lead = longint'(SpWindow / 2) - longint'(boundary_offset + delay + 1);
+  delay = global ? 1 : SP_RING_DELAY;
+  lead = longint'(SP_WINDOW / 2) - longint'(boundary_offset + delay + 1);
   @(negedge tb.clk);
   sp_reg = which;
   sp_old = sp_model_value();
@@ -479,7 +479,7 @@ task automatic sp_window(input sp_reg_e which, input logic [19:0] addr, input bi
   sp_new_seen.delete();
   sp_r = -1;
   tb.u_sb.hand_off = 1'b1;
-  for (int i = 0; i < SpWindow; i++) send(sp_packet());
+  for (int i = 0; i < SP_WINDOW; i++) send(sp_packet());
   repeat (lead) @(posedge tb.clk);
 
   sp_b_track = 1'b1;
@@ -537,11 +537,11 @@ task automatic sp_records(input sp_reg_e which, input longint boundary);
     end else begin
       sp_rec_exp_t e;
       e = sp_rec[stamp];
-      if (e.status != SpRecSent) begin
+      if (e.status != SP_REC_SENT) begin
         bad++;
         tb_error($sformatf("spec timing: record of the packet out in clock %0d left, limiter rule gives %0s",
-                           e.out, e.status == SpRecToken ? "a token drop" :
-                           e.status == SpRecFull ? "a full drop" : "nothing yet"));
+                           e.out, e.status == SP_REC_TOKEN ? "a token drop" :
+                           e.status == SP_REC_FULL ? "a full drop" : "nothing yet"));
       end
       if (seen.bytes != e.dig.bytes) begin
         bad++;
@@ -555,7 +555,7 @@ task automatic sp_records(input sp_reg_e which, input longint boundary);
     end
   end
   foreach (sp_rec[stamp]) begin
-    if (sp_rec[stamp].status == SpRecSent) begin
+    if (sp_rec[stamp].status == SP_REC_SENT) begin
       bad++;
       tb_error($sformatf("spec timing: record of the packet out in clock %0d never left",
                          sp_rec[stamp].out));
@@ -578,14 +578,15 @@ task automatic sp_limiter_counts(input logic [31:0] start_sent, input logic [31:
   tb.u_drv.rd(DIGEST_BASE + 20'(GREG_SENT), sent);
   tb.u_drv.rd(DIGEST_BASE + 20'(GREG_DROP_TOKEN), token);
   tb.u_drv.rd(DIGEST_BASE + 20'(GREG_DROP_FULL), full);
-  $display("test: limiter rule: %0d sent, %0d token drops, %0d full drops", sp_pred[SpRecSent],
-           sp_pred[SpRecToken], sp_pred[SpRecFull]);
-  expect_that(longint'(sent - start_sent) == sp_pred[SpRecSent] &&
-              longint'(token - start_token) == sp_pred[SpRecToken] &&
-              longint'(full - start_full) == sp_pred[SpRecFull],
+  $display("test: limiter rule: %0d sent, %0d token drops, %0d full drops", sp_pred[SP_REC_SENT],
+           sp_pred[SP_REC_TOKEN], sp_pred[SP_REC_FULL]);
+  expect_that(longint'(sent - start_sent) == sp_pred[SP_REC_SENT] &&
+              longint'(token - start_token) == sp_pred[SP_REC_TOKEN] &&
+              longint'(full - start_full) == sp_pred[SP_REC_FULL],
               $sformatf("SENT, DROP_TOKEN, DROP_FULL moved by %0d %0d %0d", sent - start_sent,
                         token - start_token, full - start_full));
-  expect_that(sp_pred[SpRecToken] > 0 && sp_pred[SpRecSent] > 0, "no token drop in the limiter steps");
+  expect_that(sp_pred[SP_REC_TOKEN] > 0 && sp_pred[SP_REC_SENT] > 0,
+              "no token drop in the limiter steps");
 endtask
 
 // bank configurations in which stages 2 to 6 do not run: gateway skip to 4, not named,
@@ -638,8 +639,8 @@ task automatic test_spec_timing();
   tb.u_axil.max_delay = 0;
   tb.u_axil.ready_pct = 100;
   u_prog.load_l2l3(1'b0);
-  tb.u_sb.new_program(LatShallow);
-  expect_that(tb.u_sb.model.program_latency() == SpLatency, "program latency");
+  tb.u_sb.new_program(LATENCY_SHALLOW);
+  expect_that(tb.u_sb.model.program_latency() == SP_LATENCY, "program latency");
 
   // the log starts with the pipeline empty and the ingress ready
   repeat (40) @(posedge tb.clk);
@@ -673,7 +674,7 @@ task automatic test_spec_timing();
       slots_seen = sp_ctrl_clocks.size();
       tb.u_drv.ad_write(4, 900 + i, {8{32'(i) * 32'h1111_1111}});
       sp_slot_clock(slots_seen, slot);
-      sp_counter_at(REG_IN_FLIGHT, slot + 1 + longint'(i % 2) * (SpLatency - 1));
+      sp_counter_at(REG_IN_FLIGHT, slot + 1 + longint'(i % 2) * (SP_LATENCY - 1));
       sp_reads_held = 1'b0;
     end
     while (tb.u_src.send_q.size() != 0) begin
@@ -705,7 +706,7 @@ task automatic test_spec_timing();
   tb.u_drv.rd(DIGEST_BASE + 20'(GREG_DROP_FULL), start_full);
   @(negedge tb.clk);
   sp_edge = tb.cycle;
-  sp_bucket = 16 * SpRecordUnits;
+  sp_bucket = 16 * SP_RECORD_UNITS;
   sp_fifo = 0;
   sp_rate = 65536;
   sp_burst = 16;
@@ -717,11 +718,13 @@ task automatic test_spec_timing();
             parser_cfg + 32'h0400, 1'b0, -17, 0, 0);
   sp_window(SP_PARSER_CFG, PARSER_BASE + 20'(PREG_CFG), parser_cfg, parser_cfg, 1'b0, -17, 0, 0);
   sp_window(SP_EMIT, DEPARSER_BASE + 20'(DREG_EMIT), 32'h0, 32'h0, 1'b0,
-            6 - int'(SpLatency), 0, 0);
-  sp_window(SP_EMIT, DEPARSER_BASE + 20'(DREG_EMIT), emit0, emit0, 1'b0, 6 - int'(SpLatency), 0, 0);
+            6 - int'(SP_LATENCY), 0, 0);
+  sp_window(SP_EMIT, DEPARSER_BASE + 20'(DREG_EMIT), emit0, emit0, 1'b0, 6 - int'(SP_LATENCY), 0,
+            0);
   sp_window(SP_FIELD, DIGEST_BASE + 20'(GREG_FIELD), {1'b1, 23'd0, 8'(cw(2))},
-            {1'b1, 23'd0, 8'(cw(2))}, 1'b0, 7 - int'(SpLatency), 0, 0);
-  sp_window(SP_FIELD, DIGEST_BASE + 20'(GREG_FIELD), field, field, 1'b0, 7 - int'(SpLatency), 0, 0);
+            {1'b1, 23'd0, 8'(cw(2))}, 1'b0, 7 - int'(SP_LATENCY), 0, 0);
+  sp_window(SP_FIELD, DIGEST_BASE + 20'(GREG_FIELD), field, field, 1'b0, 7 - int'(SP_LATENCY), 0,
+            0);
   sp_window(SP_FIRST_TABLE, GLOBAL_BASE + 20'(REG_CTRL), 32'h0000_0011, 32'd1, 1'b1, 0, 0, 0);
   sp_window(SP_FIRST_TABLE, GLOBAL_BASE + 20'(REG_CTRL), 32'h0000_0001, 32'd0, 1'b1, 0, 0, 0);
 
@@ -735,14 +738,14 @@ task automatic test_spec_timing();
   sp_param_rate.push_back(65536);
   sp_param_burst.push_back(4);
   repeat (40) @(posedge tb.clk);
-  sp_window(SP_LIMITER, DIGEST_BASE + 20'(GREG_RATE), 32'd0, 32'd0, 1'b0, 4 - int'(SpLatency), 0,
+  sp_window(SP_LIMITER, DIGEST_BASE + 20'(GREG_RATE), 32'd0, 32'd0, 1'b0, 4 - int'(SP_LATENCY), 0,
             4);
   sp_window(SP_LIMITER, DIGEST_BASE + 20'(GREG_RATE), 32'd65536, 32'd0, 1'b0,
-            4 - int'(SpLatency), 65536, 4);
+            4 - int'(SP_LATENCY), 65536, 4);
   repeat (40) @(posedge tb.clk);
-  sp_window(SP_LIMITER, DIGEST_BASE + 20'(GREG_BURST), 32'd0, 32'd0, 1'b0, 4 - int'(SpLatency),
+  sp_window(SP_LIMITER, DIGEST_BASE + 20'(GREG_BURST), 32'd0, 32'd0, 1'b0, 4 - int'(SP_LATENCY),
             65536, 0);
-  sp_window(SP_LIMITER, DIGEST_BASE + 20'(GREG_BURST), 32'd16, 32'd0, 1'b0, 4 - int'(SpLatency),
+  sp_window(SP_LIMITER, DIGEST_BASE + 20'(GREG_BURST), 32'd16, 32'd0, 1'b0, 4 - int'(SP_LATENCY),
             65536, 16);
   repeat (100) @(posedge tb.clk);
   sp_limiter_on = 1'b0;

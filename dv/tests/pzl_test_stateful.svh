@@ -1,7 +1,7 @@
 pzl_test_prog_stateful u_sprog ();
 
-localparam int unsigned SaluOperands = 8;
-localparam int unsigned SaluOperandList[SaluOperands] = '{
+localparam int unsigned SALU_OPERANDS = 8;
+localparam int unsigned SALU_OPERAND_LIST[SALU_OPERANDS] = '{
     B_BASE + 0,
     H_BASE + 9,
     W_BASE + 2,
@@ -11,7 +11,7 @@ localparam int unsigned SaluOperandList[SaluOperands] = '{
     H_BASE + 10,
     H_BASE + 93
 };
-localparam int unsigned ResIdxMax = (1 << RES_IDX_W) - 1;
+localparam int unsigned RES_IDX_MAX = (1 << RES_IDX_W) - 1;
 
 // reset, the parse graph and the deparser of the stateful programs
 task automatic stateful_start(input int unsigned gap_pct = 0);
@@ -27,9 +27,10 @@ task automatic stateful_enable(input int unsigned first_table = 0);
   tb.u_drv.wait_cmd_idle();
   tb.u_drv.wait_idle();
   tb.u_drv.set_ctrl(1'b1, 1'b0, 4'(first_table));
-  expect_that(tb.u_sb.model.program_latency() == LatShallow, $sformatf(
-              "model latency %0d, %0d specified", tb.u_sb.model.program_latency(), LatShallow));
-  tb.u_sb.new_program(LatShallow);
+  expect_that(tb.u_sb.model.program_latency() == LATENCY_SHALLOW, $sformatf(
+              "model latency %0d, %0d specified", tb.u_sb.model.program_latency(), LATENCY_SHALLOW
+              ));
+  tb.u_sb.new_program(LATENCY_SHALLOW);
 endtask
 
 // every array row against the model, then the touched rows through the control port
@@ -67,13 +68,13 @@ task automatic test_salu_throughput();
   for (int k = 0; k < NUM_STAGES; k++) begin
     int unsigned next;
     next = (k == NUM_STAGES - 1) ? TABLE_END : k + 1;
-    index[k] = $urandom_range(ResIdxMax, 0);
+    index[k] = $urandom_range(RES_IDX_MAX, 0);
     u_sprog.stage_table(k, MATCH_KEYLESS, next, next, k + 1, index[k]);
     for (int s = 0; s < NUM_SALU; s++) begin
       int unsigned operand;
       // SALU 1 of odd stages adds the SALU 1 output of the stage before
       operand = (s == 1 && k % 2 == 1) ? u_sprog.salu_out(k - 1, 1) :
-          SaluOperandList[(2*k+s)%SaluOperands];
+          SALU_OPERAND_LIST[(2*k+s)%SALU_OPERANDS];
       u_sprog.salu_write(k, s, (k + s) % SALU_INSTRS, u_sprog.add_compare(
                          2 * k + s, operand, u_sprog.salu_out(k, s)));
     end
@@ -132,20 +133,20 @@ task automatic test_salu_throughput();
 endtask
 
 // alternating index pairs at distances 1 to 4, through six stages of mixed cell shapes
-localparam int unsigned DistStages = 6;
-localparam int unsigned DistKeys = 8;
-localparam bit [15:0] DistKeyBase = 16'h5000;
+localparam int unsigned DIST_STAGES = 6;
+localparam int unsigned DIST_KEYS = 8;
+localparam bit [15:0] DIST_KEY_BASE = 16'h5000;
 
 task automatic dist_packet(input int key);
   /*verilator no_inline_task*/
-  if (key >= 0) send(u_sprog.udp(DistKeyBase + 16'(key)));
+  if (key >= 0) send(u_sprog.udp(DIST_KEY_BASE + 16'(key)));
   else if ($urandom_range(1, 0)) send(u_sprog.udp(16'h7000 + 16'($urandom_range(4095, 0))));
-  else send(u_sprog.udp(DistKeyBase + 16'd6));
+  else send(u_sprog.udp(DIST_KEY_BASE + 16'd6));
 endtask
 
 task automatic test_salu_distances();
   /*verilator no_inline_task*/
-  cell_width_e widths[DistStages][SALU_INSTRS] = '{
+  cell_width_e widths[DIST_STAGES][SALU_INSTRS] = '{
       '{CELL_8, CELL_8, CELL_16, CELL_32},
       '{CELL_16, CELL_16, CELL_8, CELL_64},
       '{CELL_32, CELL_32, CELL_16, CELL_8},
@@ -153,7 +154,7 @@ task automatic test_salu_distances();
       '{CELL_8, CELL_16, CELL_32, CELL_64},
       '{CELL_64, CELL_8, CELL_32, CELL_16}
   };
-  bit paired[DistStages][SALU_INSTRS] = '{
+  bit paired[DIST_STAGES][SALU_INSTRS] = '{
       '{1'b0, 1'b1, 1'b0, 1'b0},
       '{1'b0, 1'b1, 1'b0, 1'b0},
       '{1'b0, 1'b1, 1'b1, 1'b1},
@@ -162,7 +163,7 @@ task automatic test_salu_distances();
       '{1'b1, 1'b0, 1'b1, 1'b1}
   };
   // unit offset of each key inside its row
-  int unsigned jump[DistKeys] = '{0, 1, 0, 0, 2, 1, 3, 0};
+  int unsigned jump[DIST_KEYS] = '{0, 1, 0, 0, 2, 1, 3, 0};
   int pairs[11][2] = '{
       '{0, 1},
       '{0, 2},
@@ -176,14 +177,14 @@ task automatic test_salu_distances();
       '{3, 3},
       '{0, 0}
   };
-  int unsigned index[DistStages][DistKeys];
+  int unsigned index[DIST_STAGES][DIST_KEYS];
 
   stateful_start();
-  for (int k = 0; k < DistStages; k++) begin
+  for (int k = 0; k < DIST_STAGES; k++) begin
     int unsigned next;
     int unsigned row;
-    next = (k == DistStages - 1) ? TABLE_END : k + 1;
-    u_sprog.stage_table(k, MATCH_EXACT, next, next, 0, $urandom_range(ResIdxMax, 0));
+    next = (k == DIST_STAGES - 1) ? TABLE_END : k + 1;
+    u_sprog.stage_table(k, MATCH_EXACT, next, next, 0, $urandom_range(RES_IDX_MAX, 0));
     u_sprog.sport_key(k);
     for (int i = 0; i < SALU_INSTRS; i++) begin
       u_sprog.salu_write(k, 0, i, u_sprog.random_salu(
@@ -203,15 +204,15 @@ task automatic test_salu_distances();
       bits = u_sprog.unit_bits(widths[k][i%4], paired[k][i%4]);
       index[k][i] = ((row + ((i == 6) ? 1 : 0)) * SALU_ROW_W) / bits + jump[i];
     end
-    index[k][7] = (index[k][0] + SALU_ROWS) % (ResIdxMax + 1);
+    index[k][7] = (index[k][0] + SALU_ROWS) % (RES_IDX_MAX + 1);
   end
   tb.u_drv.flip(12'hFFF);
 
-  for (int k = 0; k < DistStages; k++) begin
-    for (int i = 0; i < DistKeys; i++) begin
+  for (int k = 0; k < DIST_STAGES; k++) begin
+    for (int i = 0; i < DIST_KEYS; i++) begin
       int unsigned action;
       action = (i == 7) ? 1 : i + 1;
-      u_sprog.sport_entry(k, DistKeyBase + 16'(i), action, index[k][i]);
+      u_sprog.sport_entry(k, DIST_KEY_BASE + 16'(i), action, index[k][i]);
       u_sprog.row_write(k, TBL_SALU0, u_sprog.unit_row(
                         index[k][i], widths[k][(action-1)%4], paired[k][(action-1)%4]),
                         u_sprog.random_row());
@@ -247,20 +248,20 @@ task automatic test_salu_distances();
 endtask
 
 // control writes, reads and read-and-clears of rows that packets update every clock
-localparam int unsigned RaceStages = 3;
+localparam int unsigned RACE_STAGES = 3;
 
 task automatic test_salu_ctrl_race();
   /*verilator no_inline_task*/
-  int unsigned used[RaceStages] = '{2, 6, 10};
-  cell_width_e widths[RaceStages][NUM_SALU] = '{
+  int unsigned used[RACE_STAGES] = '{2, 6, 10};
+  cell_width_e widths[RACE_STAGES][NUM_SALU] = '{
       '{CELL_64, CELL_8},
       '{CELL_32, CELL_16},
       '{CELL_8, CELL_64}
   };
-  bit paired[RaceStages][NUM_SALU] = '{'{1'b1, 1'b0}, '{1'b0, 1'b1}, '{1'b1, 1'b0}};
+  bit paired[RACE_STAGES][NUM_SALU] = '{'{1'b1, 1'b0}, '{1'b0, 1'b1}, '{1'b1, 1'b0}};
   int unsigned spacing[9] = '{0, 1, 2, 3, 5, 8, 13, 40, 150};
-  int unsigned index[RaceStages];
-  int unsigned hot[RaceStages][NUM_SALU];
+  int unsigned index[RACE_STAGES];
+  int unsigned hot[RACE_STAGES][NUM_SALU];
   int unsigned ops = 80;
   int unsigned raced = 0;
   int unsigned kinds[4] = '{0, 0, 0, 0};
@@ -269,12 +270,12 @@ task automatic test_salu_ctrl_race();
   logic [CTRL_DATA_BITS-1:0] data;
 
   stateful_start();
-  for (int u = 0; u < RaceStages; u++) begin
+  for (int u = 0; u < RACE_STAGES; u++) begin
     int unsigned k;
     int unsigned next;
     k = used[u];
-    next = (u == RaceStages - 1) ? TABLE_END : used[u+1];
-    index[u] = $urandom_range(ResIdxMax, 0);
+    next = (u == RACE_STAGES - 1) ? TABLE_END : used[u+1];
+    index[u] = $urandom_range(RES_IDX_MAX, 0);
     u_sprog.stage_table(k, MATCH_KEYLESS, next, next, 1, index[u]);
     // SALU 0 adds on every packet, SALU 1 runs a random instruction
     adder = u_sprog.salu_ctrl(
@@ -295,7 +296,7 @@ task automatic test_salu_ctrl_race();
         SOUT_OLD_LO
     );
     u_sprog.salu_write(k, 0, 0, u_sprog.salu_instr(
-                       adder, 32'h0, 32'h1, SaluOperandList[u], u_sprog.salu_out(k, 0)));
+                       adder, 32'h0, 32'h1, SALU_OPERAND_LIST[u], u_sprog.salu_out(k, 0)));
     u_sprog.salu_write(k, 1, 0, u_sprog.random_salu(
                        widths[u][1], paired[u][1], u_sprog.salu_out(k, 1)));
     u_sprog.map_action(k, 1, u_sprog.map_entry(1'b1, 0, 1'b1, 0));
@@ -323,7 +324,7 @@ task automatic test_salu_ctrl_race();
         int unsigned kind;
         int unsigned accepted_before;
         table_e      tbl;
-        u    = $urandom_range(RaceStages - 1, 0);
+        u    = $urandom_range(RACE_STAGES - 1, 0);
         s    = $urandom_range(1, 0);
         tbl  = s ? TBL_SALU1 : TBL_SALU0;
         row  = ($urandom_range(99, 0) < 75) ? hot[u][s] : (hot[u][s] + 1) % SALU_ROWS;
@@ -357,15 +358,15 @@ task automatic test_salu_ctrl_race();
 endtask
 
 // counters and meters under full traffic, with read-and-clear of a counter in between
-localparam bit [15:0] MeterKeyBase = 16'h3000;
-localparam int unsigned MeterKeys = 6;
+localparam bit [15:0] METER_KEY_BASE = 16'h3000;
+localparam int unsigned METER_KEYS = 6;
 
 task automatic meter_packet(ref longint pkts, ref longint bytes);
   /*verilator no_inline_task*/
   hdr_in_t h;
   int unsigned key;
-  key = $urandom_range(MeterKeys, 0);
-  h = u_sprog.udp((key == MeterKeys) ? 16'h7777 : MeterKeyBase + 16'(key), 0,
+  key = $urandom_range(METER_KEYS, 0);
+  h = u_sprog.udp((key == METER_KEYS) ? 16'h7777 : METER_KEY_BASE + 16'(key), 0,
                   $urandom_range(20, 1));
   // a stamp slightly behind the meter time now and then
   if ($urandom_range(99, 0) < 5) h.timestamp -= 48'($urandom_range(60, 1));
@@ -377,7 +378,7 @@ endtask
 task automatic test_counters_meters();
   /*verilator no_inline_task*/
   int unsigned pair0;
-  int unsigned key_res[MeterKeys];
+  int unsigned key_res[METER_KEYS];
   longint sent_pkts = 0;
   longint sent_bytes = 0;
   longint cleared_pkts = 0;
@@ -390,14 +391,14 @@ task automatic test_counters_meters();
   // meter time wraps during the test
   u_sprog.now = 48'hFFFF_FFFF_0000 - 48'd20000;
   stateful_start();
-  pair0 = $urandom_range(ResIdxMax, 0);
+  pair0 = $urandom_range(RES_IDX_MAX, 0);
 
   // stage 0: counter and color-blind meter on one pair and one meter
   u_sprog.stage_table(0, MATCH_KEYLESS, 1, 1, 1, pair0);
   u_sprog.map_action(0, 1, u_sprog.map_entry(1'b0, 0, 1'b0, 0, 1'b1, 1'b1));
 
   // stage 1: a counter and a meter per key; keys 4 and 5 alias keys 0 and 1
-  u_sprog.stage_table(1, MATCH_EXACT, 2, 2, 2, $urandom_range(ResIdxMax, 0));
+  u_sprog.stage_table(1, MATCH_EXACT, 2, 2, 2, $urandom_range(RES_IDX_MAX, 0));
   u_sprog.sport_key(1);
   u_sprog.map_action(1, 1, u_sprog.map_entry(1'b0, 0, 1'b0, 0, 1'b1, 1'b1));
   u_sprog.map_action(1, 2, u_sprog.map_entry(1'b0, 0, 1'b0, 0, 1'b1, 1'b0));
@@ -405,12 +406,12 @@ task automatic test_counters_meters();
   slots[u_sprog.copy_cont(0)] = vslot(VOP_COPY, BSRC_ZERO, 0, 7'(C_COLOR - B_BASE));
   tb.u_drv.instr_write(1, 1, slots);
   tb.u_drv.instr_write(1, 2, slots);
-  for (int i = 0; i < 4; i++) key_res[i] = $urandom_range(ResIdxMax, 0);
-  key_res[4] = (key_res[0] + COUNTER_ROWS) % (ResIdxMax + 1);
-  key_res[5] = (key_res[1] + METER_ROWS) % (ResIdxMax + 1);
+  for (int i = 0; i < 4; i++) key_res[i] = $urandom_range(RES_IDX_MAX, 0);
+  key_res[4] = (key_res[0] + COUNTER_ROWS) % (RES_IDX_MAX + 1);
+  key_res[5] = (key_res[1] + METER_ROWS) % (RES_IDX_MAX + 1);
 
   // stage 2: the TTL becomes the pre-color of stage 3
-  u_sprog.stage_table(2, MATCH_KEYLESS, 3, 3, 3, $urandom_range(ResIdxMax, 0));
+  u_sprog.stage_table(2, MATCH_KEYLESS, 3, 3, 3, $urandom_range(RES_IDX_MAX, 0));
   u_sprog.map_action(2, 3, u_sprog.map_entry(1'b0, 0, 1'b0, 0, 1'b1, 1'b0));
   foreach (slots[i]) slots[i] = '0;
   slots[u_sprog.copy_cont(1)] = vslot(VOP_COPY, BSRC_ZERO, 0, 7'(C_COLOR - B_BASE));
@@ -420,15 +421,15 @@ task automatic test_counters_meters();
   // stages 3 to 5: color-aware meters, each seeing the color before it
   for (int k = 3; k <= 5; k++) begin
     u_sprog.stage_table(k, MATCH_KEYLESS, (k == 5) ? TABLE_END : k + 1,
-                        (k == 5) ? TABLE_END : k + 1, 4, $urandom_range(ResIdxMax, 0));
+                        (k == 5) ? TABLE_END : k + 1, 4, $urandom_range(RES_IDX_MAX, 0));
     u_sprog.map_action(k, 4, u_sprog.map_entry(1'b0, 0, 1'b0, 0, k != 4, 1'b1));
     foreach (slots[i]) slots[i] = '0;
     slots[u_sprog.copy_cont(k-1)] = vslot(VOP_COPY, BSRC_ZERO, 0, 7'(C_COLOR - B_BASE));
     tb.u_drv.instr_write(k, 4, slots);
   end
   tb.u_drv.flip(12'hFFF);
-  for (int i = 0; i < MeterKeys; i++) begin
-    u_sprog.sport_entry(1, MeterKeyBase + 16'(i), 1, key_res[i]);
+  for (int i = 0; i < METER_KEYS; i++) begin
+    u_sprog.sport_entry(1, METER_KEY_BASE + 16'(i), 1, key_res[i]);
   end
 
   // profiles
@@ -568,7 +569,7 @@ task automatic test_stateful_idle();
   // 5 goes on to disabled stage 7 or ends with a next table below its own
   for (int k = 0; k < NUM_STAGES; k++) begin
     int unsigned next;
-    res[k] = $urandom_range(ResIdxMax, 0);
+    res[k] = $urandom_range(RES_IDX_MAX, 0);
     next   = (k == NUM_STAGES - 1) ? TABLE_END : k + 1;
     case (k)
       1: u_sprog.stage_table(k, MATCH_KEYLESS, 3, 3, 1, res[k]);
@@ -589,9 +590,9 @@ task automatic test_stateful_idle();
     end
     for (int i = 0; i < SALU_INSTRS; i++) begin
       u_sprog.salu_write(k, 0, i, u_sprog.add_compare(
-                         k + 3 * i, SaluOperandList[i], u_sprog.salu_out(k, 0)));
+                         k + 3 * i, SALU_OPERAND_LIST[i], u_sprog.salu_out(k, 0)));
       u_sprog.salu_write(k, 1, i, u_sprog.add_compare(
-                         k + 3 * i + 1, SaluOperandList[i+1], u_sprog.salu_out(k, 1)));
+                         k + 3 * i + 1, SALU_OPERAND_LIST[i+1], u_sprog.salu_out(k, 1)));
     end
     u_sprog.map_action(k, 1, all);
     u_sprog.map_action(k, 2, u_sprog.map_entry(1'b1, 3, 1'b0, 0, 1'b1, 1'b0));
@@ -601,8 +602,8 @@ task automatic test_stateful_idle();
   end
   tb.u_drv.flip(12'hFFF);
   for (int i = 0; i < 4; i++) begin
-    u_sprog.sport_entry(3, MeterKeyBase + 16'(i), 1, $urandom_range(ResIdxMax, 0));
-    u_sprog.sport_entry(5, MeterKeyBase + 16'(i), 1, $urandom_range(ResIdxMax, 0));
+    u_sprog.sport_entry(3, METER_KEY_BASE + 16'(i), 1, $urandom_range(RES_IDX_MAX, 0));
+    u_sprog.sport_entry(5, METER_KEY_BASE + 16'(i), 1, $urandom_range(RES_IDX_MAX, 0));
   end
 
   // nonzero rows where each stage would update
@@ -622,7 +623,7 @@ task automatic test_stateful_idle();
   for (int i = 0; i < 1500; i++) begin
     int unsigned key;
     key = $urandom_range(5, 0);
-    send(u_sprog.udp((key < 4) ? MeterKeyBase + 16'(key) : 16'($urandom_range(2000, 1))));
+    send(u_sprog.udp((key < 4) ? METER_KEY_BASE + 16'(key) : 16'($urandom_range(2000, 1))));
   end
   stateful_finish(1500, 1);
 endtask

@@ -1,31 +1,31 @@
 // ternary tables retargeted by flips
 
-localparam int unsigned TfStage = 5;
-localparam logic [NUM_STAGES-1:0] TfMask = 12'h020;
-localparam int unsigned TfPool = 16;
-localparam int unsigned TfRowBase = 1000;
-localparam int unsigned TfRows = 64;
-localparam int unsigned TfNextEn = 9;
-localparam int unsigned TfFeed = 48;
+localparam int unsigned TF_STAGE = 5;
+localparam logic [NUM_STAGES-1:0] TF_MASK = 12'h020;
+localparam int unsigned TF_POOL = 16;
+localparam int unsigned TF_ROW_BASE = 1000;
+localparam int unsigned TF_ROWS = 64;
+localparam int unsigned TF_NEXT_EN = 9;
+localparam int unsigned TF_FEED = 48;
 
 // table 0 is unchained and counted in entries, table 1 chained and counted in pairs
-localparam int unsigned TfLen[2] = '{13, 36};
-localparam int unsigned TfUnits[2] = '{256, 128};
-localparam int unsigned TfHitNext[2] = '{6, 7};
-localparam int unsigned TfMissNext[2] = '{7, 6};
-localparam int unsigned TfMissRow[2] = '{300, 301};
+localparam int unsigned TF_LEN[2] = '{13, 36};
+localparam int unsigned TF_UNITS[2] = '{256, 128};
+localparam int unsigned TF_HIT_NEXT[2] = '{6, 7};
+localparam int unsigned TF_MISS_NEXT[2] = '{7, 6};
+localparam int unsigned TF_MISS_ROW[2] = '{300, 301};
 
 // action ids: contents of table 0 and table 1, decoys, and the miss action of each table
-localparam int unsigned TfActTable[2] = '{1, 2};
-localparam int unsigned TfActDecoy = 3;
-localparam int unsigned TfActMiss[2] = '{4, 5};
+localparam int unsigned TF_ACT_TABLE[2] = '{1, 2};
+localparam int unsigned TF_ACT_DECOY = 3;
+localparam int unsigned TF_ACT_MISS[2] = '{4, 5};
 
 // two regions per table; the second region of each runs past the end of the block
-localparam int unsigned TfFirst[2][2] = '{'{96, 232}, '{16, 112}};
-localparam int unsigned TfCount[2][2] = '{'{40, 60}, '{20, 40}};
+localparam int unsigned TF_FIRST[2][2] = '{'{96, 232}, '{16, 112}};
+localparam int unsigned TF_COUNT[2][2] = '{'{40, 60}, '{20, 40}};
 
 // decoys below every region, in the units of their own table
-localparam int unsigned TfLowDecoys[2][4] = '{'{0, 2, 5, 7}, '{4, 5, 6, 7}};
+localparam int unsigned TF_LOW_DECOYS[2][4] = '{'{0, 2, 5, 7}, '{4, 5, 6, 7}};
 
 sel_list_t   tf_sel             [2];
 pkt_desc_t   tf_pool            [$];
@@ -41,8 +41,8 @@ longint      tf_outside         [2];
 longint      tf_model_pkts;
 
 // the last phases: a count of 0 in each bank, then a chained region that starts past the end
-localparam int unsigned TfEndFirst[3] = '{77, 177, 200};
-localparam int unsigned TfEndCount[3] = '{0, 0, 5};
+localparam int unsigned TF_END_FIRST[3] = '{77, 177, 200};
+localparam int unsigned TF_END_COUNT[3] = '{0, 0, 5};
 int          tf_end_phase = -1;
 int unsigned tf_end_table      [3];
 longint      tf_end_pkts       [3];
@@ -58,9 +58,9 @@ always @(posedge tb.clk) begin
     bit [31:0] tag;
     int unsigned t;
     m   = tm_meta_t'(tb.tm_meta);
-    t   = tf_table_of(m.bank[TfStage]);
+    t   = tf_table_of(m.bank[TF_STAGE]);
     tag = '0;
-    void'(u_mprog.observed(tb.tm_hdr, TagFirst + TfStage, tag));
+    void'(u_mprog.observed(tb.tm_hdr, TAG_FIRST + TF_STAGE, tag));
     if (tf_counting) begin
       tf_pkts[t]++;
       tf_actions[t][tag[14:12]]++;
@@ -75,8 +75,8 @@ end
 always @(negedge tb.clk) begin
   if (tf_counting && tb.u_sb.pkts_in != tf_model_pkts) begin
     int unsigned t;
-    t = tf_table_of(tb.u_sb.model.active[TfStage]);
-    if (tb.u_sb.model.last_result[TfStage].tern_outside) tf_outside[t]++;
+    t = tf_table_of(tb.u_sb.model.active[TF_STAGE]);
+    if (tb.u_sb.model.last_result[TF_STAGE].tern_outside) tf_outside[t]++;
     tf_model_pkts = tb.u_sb.pkts_in;
   end
 end
@@ -85,11 +85,11 @@ function automatic bit [TERN_KEY_W-1:0] tf_key(int unsigned t, pkt_desc_t d);
   phv_bits_t  data;
   phv_valid_t valid;
   u_mprog.parsed_phv(d, data, valid);
-  return u_mprog.key_of(data, tf_sel[t], TfLen[t]);
+  return u_mprog.key_of(data, tf_sel[t], TF_LEN[t]);
 endfunction
 
 function automatic pkt_desc_t tf_flow();
-  return tf_pool[$urandom_range(TfPool-1, 0)];
+  return tf_pool[$urandom_range(TF_POOL-1, 0)];
 endfunction
 
 // a random mask over the first bytes of a half, clear above them
@@ -108,23 +108,23 @@ function automatic tern_action_t tf_act(int unsigned action, int unsigned entry,
   a = '0;
   a.valid = valid;
   a.action = 5'(action);
-  a.ad_addr = 12'(TfRowBase + entry % TfRows);
+  a.ad_addr = 12'(TF_ROW_BASE + entry % TF_ROWS);
   a.res_idx = 14'(entry);
   if ($urandom_range(99, 0) < 15) begin
     a.next_en = 1'b1;
-    a.next_table = 4'(TfNextEn);
+    a.next_table = 4'(TF_NEXT_EN);
   end
   return a;
 endfunction
 
 // last unit of a region, cut at the end of the block
 function automatic int unsigned tf_last(int unsigned t, int unsigned place);
-  int unsigned stop = TfFirst[t][place] + TfCount[t][place];
-  return ((stop > TfUnits[t]) ? TfUnits[t] : stop) - 1;
+  int unsigned stop = TF_FIRST[t][place] + TF_COUNT[t][place];
+  return ((stop > TF_UNITS[t]) ? TF_UNITS[t] : stop) - 1;
 endfunction
 
 function automatic int unsigned tf_random_unit(int unsigned t);
-  return $urandom_range(tf_last(t, tf_place[t]), TfFirst[t][tf_place[t]]);
+  return $urandom_range(tf_last(t, tf_place[t]), TF_FIRST[t][tf_place[t]]);
 endfunction
 
 // unchained entry from one flow of the pool
@@ -133,10 +133,10 @@ task automatic tf_write_entry(input int unsigned index, input int unsigned actio
   tern_entry_t e;
   bit [TERN_KEY_W-1:0] key;
   key = tf_key(0, tf_flow());
-  e.mask = tf_mask(TfLen[0]);
+  e.mask = tf_mask(TF_LEN[0]);
   e.value = u_mprog.value_for(key[TERN_W-1:0], e.mask);
   e.act = tf_act(action, index, $urandom_range(99, 0) < 90);
-  u_mprog.tern_write(TfStage, index, e);
+  u_mprog.tern_write(TF_STAGE, index, e);
 endtask
 
 // Chained pair whose low half often ignores the bytes past the five-tuple, so that it also
@@ -151,30 +151,30 @@ task automatic tf_write_pair(input int unsigned pair, input int unsigned action)
   pick = $urandom_range(99, 0);
   lo_key = tf_key(1, tf_flow());
   hi_key = (pick < 25) ? tf_key(1, tf_flow()) : lo_key;
-  p.lo_mask = tf_mask(($urandom_range(1, 0) == 0) ? TfLen[0] : TERN_HALF_BYTES);
+  p.lo_mask = tf_mask(($urandom_range(1, 0) == 0) ? TF_LEN[0] : TERN_HALF_BYTES);
   p.lo_value = u_mprog.value_for(lo_key[TERN_W-1:0], p.lo_mask);
-  p.hi_mask = tf_mask(TfLen[1] - TERN_HALF_BYTES);
+  p.hi_mask = tf_mask(TF_LEN[1] - TERN_HALF_BYTES);
   p.hi_value = u_mprog.value_for(hi_key[TERN_KEY_W-1:TERN_W], p.hi_mask);
   if (pick >= 85) begin
     tern_entry_t e;
     e.value = p.lo_value;
     e.mask  = p.lo_mask;
     e.act   = tf_act(action, 2 * pair, 1'b1);
-    u_mprog.tern_write(TfStage, 2 * pair, e);
+    u_mprog.tern_write(TF_STAGE, 2 * pair, e);
     e.value = p.hi_value;
     e.mask  = p.hi_mask;
     e.act   = tf_act(action, 2 * pair + 1, $urandom_range(99, 0) < 70);
-    u_mprog.tern_write(TfStage, 2 * pair + 1, e);
+    u_mprog.tern_write(TF_STAGE, 2 * pair + 1, e);
   end else begin
     p.act = tf_act(action, 2 * pair, $urandom_range(99, 0) < 90);
-    u_mprog.tern_pair_write(TfStage, pair, p);
+    u_mprog.tern_pair_write(TF_STAGE, pair, p);
   end
 endtask
 
 task automatic tf_write_unit(input int unsigned t, input int unsigned unit);
   /*verilator no_inline_task*/
-  if (t == 0) tf_write_entry(unit, TfActTable[0]);
-  else tf_write_pair(unit, TfActTable[1]);
+  if (t == 0) tf_write_entry(unit, TF_ACT_TABLE[0]);
+  else tf_write_pair(unit, TF_ACT_TABLE[1]);
 endtask
 
 // a unit that matches every key
@@ -184,13 +184,13 @@ task automatic tf_write_catch_all(input int unsigned t, input int unsigned unit)
     tern_entry_t e;
     e.value = '0;
     e.mask  = '0;
-    e.act   = tf_act(TfActDecoy, unit, 1'b1);
-    u_mprog.tern_write(TfStage, unit, e);
+    e.act   = tf_act(TF_ACT_DECOY, unit, 1'b1);
+    u_mprog.tern_write(TF_STAGE, unit, e);
   end else begin
     tern_pair_t p;
     p = '0;
-    p.act = tf_act(TfActDecoy, 2 * unit, 1'b1);
-    u_mprog.tern_pair_write(TfStage, unit, p);
+    p.act = tf_act(TF_ACT_DECOY, 2 * unit, 1'b1);
+    u_mprog.tern_pair_write(TF_STAGE, unit, p);
   end
 endtask
 
@@ -201,17 +201,17 @@ task automatic tf_write_copy(input int unsigned t, input int unsigned unit);
   source = tf_random_unit(t);
   if (t == 0) begin
     tern_entry_t e;
-    e = u_mprog.tern_shadow[TfStage][source];
-    e.act = tf_act(TfActDecoy, unit, 1'b1);
-    u_mprog.tern_write(TfStage, unit, e);
+    e = u_mprog.tern_shadow[TF_STAGE][source];
+    e.act = tf_act(TF_ACT_DECOY, unit, 1'b1);
+    u_mprog.tern_write(TF_STAGE, unit, e);
   end else begin
     tern_pair_t p;
-    p.lo_value = u_mprog.tern_shadow[TfStage][2*source].value;
-    p.lo_mask = u_mprog.tern_shadow[TfStage][2*source].mask;
-    p.hi_value = u_mprog.tern_shadow[TfStage][2*source+1].value;
-    p.hi_mask = u_mprog.tern_shadow[TfStage][2*source+1].mask;
-    p.act = tf_act(TfActDecoy, 2 * unit, 1'b1);
-    u_mprog.tern_pair_write(TfStage, unit, p);
+    p.lo_value = u_mprog.tern_shadow[TF_STAGE][2*source].value;
+    p.lo_mask = u_mprog.tern_shadow[TF_STAGE][2*source].mask;
+    p.hi_value = u_mprog.tern_shadow[TF_STAGE][2*source+1].value;
+    p.hi_mask = u_mprog.tern_shadow[TF_STAGE][2*source+1].mask;
+    p.act = tf_act(TF_ACT_DECOY, 2 * unit, 1'b1);
+    u_mprog.tern_pair_write(TF_STAGE, unit, p);
   end
 endtask
 
@@ -226,21 +226,21 @@ task automatic tf_place_table(input int unsigned t, input int unsigned place);
   int unsigned first;
   int unsigned last;
   tf_place[t] = place;
-  first = TfFirst[t][place];
+  first = TF_FIRST[t][place];
   last = tf_last(t, place);
-  u_mprog.stage_put(TfStage, SREG_TERN_RANGE, tf_range_word(first, TfCount[t][place]));
-  tb.u_drv.rd_model(tb.u_drv.stage_addr(TfStage, SREG_TERN_RANGE));
+  u_mprog.stage_put(TF_STAGE, SREG_TERN_RANGE, tf_range_word(first, TF_COUNT[t][place]));
+  tb.u_drv.rd_model(tb.u_drv.stage_addr(TF_STAGE, SREG_TERN_RANGE));
   for (int unsigned u = first; u <= last; u++) tf_write_unit(t, u);
   tf_write_catch_all(t, first - 1);
-  if (last + 1 < TfUnits[t]) tf_write_catch_all(t, last + 1);
+  if (last + 1 < TF_UNITS[t]) tf_write_catch_all(t, last + 1);
 endtask
 
 // registers of one table in the shadow bank of the stage
 task automatic tf_table_regs(input int unsigned t);
   /*verilator no_inline_task*/
-  u_mprog.stage_setup(TfStage, 1'b1, MATCH_TERNARY, TfHitNext[t], TfMissNext[t], TfActMiss[t],
-                      TfMissRow[t], 7000 + t);
-  u_mprog.tern_select(TfStage, tf_sel[t], TfLen[t]);
+  u_mprog.stage_setup(TF_STAGE, 1'b1, MATCH_TERNARY, TF_HIT_NEXT[t], TF_MISS_NEXT[t],
+                      TF_ACT_MISS[t], TF_MISS_ROW[t], 7000 + t);
+  u_mprog.tern_select(TF_STAGE, tf_sel[t], TF_LEN[t]);
 endtask
 
 task automatic tf_program();
@@ -253,38 +253,38 @@ task automatic tf_program();
 
   // keyless stages around the target, table 0 in the bank made active by the flip
   for (int k = 0; k < NUM_STAGES; k++) begin
-    if (k == TfStage) tf_table_regs(0);
+    if (k == TF_STAGE) tf_table_regs(0);
     else
       u_mprog.stage_setup(k, 1'b1, MATCH_KEYLESS, (k == 11) ? TABLE_END : k + 1,
-                          (k == 11) ? TABLE_END : k + 1, 0, MissAdRow, 0);
+                          (k == 11) ? TABLE_END : k + 1, 0, MISS_AD_ROW, 0);
   end
   tf_place[0] = 0;
-  u_mprog.stage_put(TfStage, SREG_TERN_RANGE, tf_range_word(TfFirst[0][0], TfCount[0][0]));
+  u_mprog.stage_put(TF_STAGE, SREG_TERN_RANGE, tf_range_word(TF_FIRST[0][0], TF_COUNT[0][0]));
   tb.u_drv.flip(12'hFFF);
-  tf_bank[0] = tb.u_drv.bank_active(TfStage);
+  tf_bank[0] = tb.u_drv.bank_active(TF_STAGE);
   tf_bank[1] = !tf_bank[0];
   tf_table_regs(1);
 
   // tags
   for (int k = 0; k < NUM_STAGES; k++) begin
-    if (k == TfStage) begin
-      for (int a = 1; a <= 5; a++) u_mprog.tag_instr(k, a, TagFirst + k);
-      for (int t = 0; t < 2; t++) u_mprog.ad_tags(k, TfMissRow[t]);
-      for (int r = 0; r < TfRows; r++) u_mprog.ad_tags(k, TfRowBase + r);
+    if (k == TF_STAGE) begin
+      for (int a = 1; a <= 5; a++) u_mprog.tag_instr(k, a, TAG_FIRST + k);
+      for (int t = 0; t < 2; t++) u_mprog.ad_tags(k, TF_MISS_ROW[t]);
+      for (int r = 0; r < TF_ROWS; r++) u_mprog.ad_tags(k, TF_ROW_BASE + r);
     end else begin
-      u_mprog.tag_instr(k, 0, TagFirst + k);
-      u_mprog.ad_tags(k, MissAdRow);
+      u_mprog.tag_instr(k, 0, TAG_FIRST + k);
+      u_mprog.ad_tags(k, MISS_AD_ROW);
     end
   end
 
   // both regions and the decoys below them
   tf_place_table(1, 0);
   tf_place[0] = 0;
-  for (int unsigned u = TfFirst[0][0]; u <= tf_last(0, 0); u++) tf_write_unit(0, u);
-  tf_write_catch_all(0, TfFirst[0][0] - 1);
+  for (int unsigned u = TF_FIRST[0][0]; u <= tf_last(0, 0); u++) tf_write_unit(0, u);
+  tf_write_catch_all(0, TF_FIRST[0][0] - 1);
   tf_write_catch_all(0, tf_last(0, 0) + 1);
   for (int t = 0; t < 2; t++) begin
-    for (int i = 0; i < 4; i++) tf_write_copy(t, TfLowDecoys[t][i]);
+    for (int i = 0; i < 4; i++) tf_write_copy(t, TF_LOW_DECOYS[t][i]);
   end
 endtask
 
@@ -314,7 +314,7 @@ endfunction
 task automatic tf_feed();
   /*verilator no_inline_task*/
   while (tf_feeding) begin
-    if (tb.u_src.send_q.size() < TfFeed) send(flow_packet(tf_packet_desc()));
+    if (tb.u_src.send_q.size() < TF_FEED) send(flow_packet(tf_packet_desc()));
     else @(posedge tb.clk);
   end
 endtask
@@ -384,11 +384,11 @@ task automatic test_ternary_flip();
   u_prog.load_parser();
   begin
     int unsigned conts[$];
-    for (int k = 0; k < NUM_STAGES; k++) conts.push_back(TagFirst + k);
+    for (int k = 0; k < NUM_STAGES; k++) conts.push_back(TAG_FIRST + k);
     u_mprog.load_observe(conts);
   end
   tf_pool.delete();
-  for (int i = 0; i < TfPool; i++) tf_pool.push_back(u_mprog.plain_flow());
+  for (int i = 0; i < TF_POOL; i++) tf_pool.push_back(u_mprog.plain_flow());
   tf_program();
   enable_ingress(1'b0, 0);
   begin
@@ -430,7 +430,7 @@ task automatic test_ternary_flip();
       for (int unsigned n = 0; n < flips; n++) begin
         int unsigned t;
         int unsigned place;
-        tb.u_drv.flip(TfMask, 1'b0);
+        tb.u_drv.flip(TF_MASK, 1'b0);
         t = (n % 2 == 0) ? 0 : 1;
         if (t == 0) place = (n >= flips / 4 && n < flips / 2) ? 1 : 0;
         else place = (n >= flips / 2 && n < 3 * flips / 4) ? 1 : 0;
@@ -439,9 +439,9 @@ task automatic test_ternary_flip();
         end else begin
           // the first staging write waits for the flip, so the read after it sees the new banks
           for (int unsigned i = 0; i < rewrites; i++) tf_write_unit(t, tf_random_unit(t));
-          tb.u_drv.rd_model(tb.u_drv.stage_addr(TfStage, SREG_TERN_RANGE));
+          tb.u_drv.rd_model(tb.u_drv.stage_addr(TF_STAGE, SREG_TERN_RANGE));
         end
-        tf_write_copy(t, TfLowDecoys[t][n/2%4]);
+        tf_write_copy(t, TF_LOW_DECOYS[t][n/2%4]);
         expect_that(tb.u_src.send_q.size() != 0, "traffic ran dry during the flips");
         repeat ($urandom_range(60, 20)) @(posedge tb.clk);
       end
@@ -467,10 +467,10 @@ task automatic test_ternary_flip();
     for (int a = 0; a < 8; a++) tf_end_actions[i][a] = 0;
     tf_end_pkts[i] = 0;
     tf_end_phase   = i;
-    u_mprog.stage_put(TfStage, SREG_TERN_RANGE, tf_range_word(TfEndFirst[i], TfEndCount[i]));
-    tb.u_drv.rd_model(tb.u_drv.stage_addr(TfStage, SREG_TERN_RANGE));
-    tb.u_drv.flip(TfMask);
-    tf_end_table[i] = tf_table_of(tb.u_drv.bank_active(TfStage));
+    u_mprog.stage_put(TF_STAGE, SREG_TERN_RANGE, tf_range_word(TF_END_FIRST[i], TF_END_COUNT[i]));
+    tb.u_drv.rd_model(tb.u_drv.stage_addr(TF_STAGE, SREG_TERN_RANGE));
+    tb.u_drv.flip(TF_MASK);
+    tf_end_table[i] = tf_table_of(tb.u_drv.bank_active(TF_STAGE));
     for (int unsigned p = 0; p < end_packets; p++) send(flow_packet(tf_packet_desc()));
     drain();
   end
@@ -478,10 +478,10 @@ task automatic test_ternary_flip();
 
   // entries read back as written
   for (int i = 0; i < 2; i++) begin
-    u_mprog.tern_read_check(TfStage, tf_random_unit(0));
-    u_mprog.tern_pair_read_check(TfStage, tf_random_unit(1));
+    u_mprog.tern_read_check(TF_STAGE, tf_random_unit(0));
+    u_mprog.tern_pair_read_check(TF_STAGE, tf_random_unit(1));
   end
-  u_mprog.tern_read_check(TfStage, TfLowDecoys[0][0]);
+  u_mprog.tern_read_check(TF_STAGE, TF_LOW_DECOYS[0][0]);
 
   $display("test: %0d flips over %0d clocks, %0d packets accepted, %0d control slots (%0d flips)",
            flip_slots, clocks, accepted, slots, flip_slots);
@@ -490,14 +490,14 @@ task automatic test_ternary_flip();
   for (int t = 0; t < 2; t++) begin
     $display(
         "test: table %0d (bank %0d) %0d packets, %0d hits, %0d misses, %0d decided by the region",
-        t, tf_bank[t], tf_pkts[t], tf_actions[t][TfActTable[t]], tf_actions[t][TfActMiss[t]],
+        t, tf_bank[t], tf_pkts[t], tf_actions[t][TF_ACT_TABLE[t]], tf_actions[t][TF_ACT_MISS[t]],
         tf_outside[t]);
   end
   for (int i = 0; i < 3; i++) begin
     $display("test: table %0d with first %0d count %0d: %0d packets, %0d hits, %0d decoy hits",
-             tf_end_table[i], TfEndFirst[i], TfEndCount[i], tf_end_pkts[i],
-             tf_end_actions[i][TfActTable[0]] + tf_end_actions[i][TfActTable[1]],
-             tf_end_actions[i][TfActDecoy]);
+             tf_end_table[i], TF_END_FIRST[i], TF_END_COUNT[i], tf_end_pkts[i],
+             tf_end_actions[i][TF_ACT_TABLE[0]] + tf_end_actions[i][TF_ACT_TABLE[1]],
+             tf_end_actions[i][TF_ACT_DECOY]);
   end
   expect_that(flip_slots == flips, $sformatf("%0d flips seen, %0d issued", flip_slots, flips));
   expect_that(busy == clocks, $sformatf("a header waited in %0d of %0d clocks", busy, clocks));
@@ -512,19 +512,19 @@ task automatic test_ternary_flip();
   miss_floor = 100 * longint'(flips) / 48;
   for (int t = 0; t < 2; t++) begin
     longint others;
-    others = tf_pkts[t] - tf_actions[t][TfActTable[t]] - tf_actions[t][TfActMiss[t]];
+    others = tf_pkts[t] - tf_actions[t][TF_ACT_TABLE[t]] - tf_actions[t][TF_ACT_MISS[t]];
     expect_that(others == 0, $sformatf(
                 "table %0d: %0d packets with the result of a decoy or of the other table", t, others
                 ));
     // 1,000 hits and 100 misses over the 48 flips of the full test
     expect_that(
-        tf_actions[t][TfActTable[t]] > hit_floor && tf_actions[t][TfActMiss[t]] > miss_floor,
+        tf_actions[t][TF_ACT_TABLE[t]] > hit_floor && tf_actions[t][TF_ACT_MISS[t]] > miss_floor,
         $sformatf("table %0d: too few hits or misses", t));
     expect_that(
         tf_outside[t] > tf_pkts[t] / 4, $sformatf(
         "table %0d: the region decided only %0d of %0d packets", t, tf_outside[t], tf_pkts[t]));
   end
-  expect_that(tf_end_actions[0][TfActDecoy] > 0 && tf_end_actions[1][TfActDecoy] > 0,
+  expect_that(tf_end_actions[0][TF_ACT_DECOY] > 0 && tf_end_actions[1][TF_ACT_DECOY] > 0,
               "no decoy hit with a count of 0");
   $display("test: %0d clocks", tb.cycle);
   finish(accepted);
@@ -540,37 +540,37 @@ typedef struct packed {
 
 // What a phase writes before its flip. The plan keeps the match-all entries of each phase
 // outside the region still in use, so that no packet finds one inside its region.
-localparam int unsigned TeFillNone = 0;
-localparam int unsigned TeFillRegion = 1;
+localparam int unsigned TE_FILL_NONE = 0;
+localparam int unsigned TE_FILL_REGION = 1;
 
-localparam int unsigned TePhases = 21;
+localparam int unsigned TE_PHASES = 21;
 // verilog_format: off
-localparam te_phase_t TePlan[TePhases] = '{
+localparam te_phase_t TE_PLAN[TE_PHASES] = '{
     // the last entry alone, then regions of one to three entries and pairs
-    '{13, 255, 1, TeFillRegion},
-    '{13, 40, 1, TeFillRegion},
-    '{13, 40, 2, TeFillRegion},
-    '{13, 40, 3, TeFillRegion},
-    '{36, 70, 1, TeFillRegion},
-    '{36, 70, 2, TeFillRegion},
-    '{36, 70, 3, TeFillRegion},
+    '{13, 255, 1, TE_FILL_REGION},
+    '{13, 40, 1, TE_FILL_REGION},
+    '{13, 40, 2, TE_FILL_REGION},
+    '{13, 40, 3, TE_FILL_REGION},
+    '{36, 70, 1, TE_FILL_REGION},
+    '{36, 70, 2, TE_FILL_REGION},
+    '{36, 70, 3, TE_FILL_REGION},
     // chained regions that end at pair 127, and two that start at 128 and hold no pair
-    '{36, 127, 1, TeFillRegion},
-    '{36, 125, 3, TeFillRegion},
-    '{36, 128, 1, TeFillNone},
-    '{36, 128, 9, TeFillNone},
+    '{36, 127, 1, TE_FILL_REGION},
+    '{36, 125, 3, TE_FILL_REGION},
+    '{36, 128, 1, TE_FILL_NONE},
+    '{36, 128, 9, TE_FILL_NONE},
     // one TERN_RANGE, the key length switched between chained and unchained
-    '{13, 100, 3, TeFillRegion},
-    '{36, 100, 3, TeFillRegion},
-    '{20, 100, 3, TeFillNone},
-    '{21, 100, 3, TeFillRegion},
-    '{13, 100, 3, TeFillNone},
-    '{40, 100, 3, TeFillNone},
+    '{13, 100, 3, TE_FILL_REGION},
+    '{36, 100, 3, TE_FILL_REGION},
+    '{20, 100, 3, TE_FILL_NONE},
+    '{21, 100, 3, TE_FILL_REGION},
+    '{13, 100, 3, TE_FILL_NONE},
+    '{40, 100, 3, TE_FILL_NONE},
     // key lengths above 40 count as 40
-    '{41, 30, 4, TeFillRegion},
-    '{52, 30, 4, TeFillNone},
-    '{63, 126, 2, TeFillRegion},
-    '{63, 127, 1, TeFillNone}
+    '{41, 30, 4, TE_FILL_REGION},
+    '{52, 30, 4, TE_FILL_NONE},
+    '{63, 126, 2, TE_FILL_REGION},
+    '{63, 127, 1, TE_FILL_NONE}
 };
 // verilog_format: on
 
@@ -583,13 +583,13 @@ longint      te_model_pkts;
 
 // per phase: packets, hits and region-decided packets in the model, hits outside the region,
 // and at the TM port packets, hits and actions other than the region's and the miss action
-longint      te_pkts            [    TePhases];
-longint      te_hits            [    TePhases];
-longint      te_outside         [    TePhases];
-longint      te_stray           [    TePhases];
-longint      te_tm_pkts         [    TePhases];
-longint      te_tm_hits         [    TePhases];
-longint      te_tm_other        [    TePhases];
+longint      te_pkts            [   TE_PHASES];
+longint      te_hits            [   TE_PHASES];
+longint      te_outside         [   TE_PHASES];
+longint      te_stray           [   TE_PHASES];
+longint      te_tm_pkts         [   TE_PHASES];
+longint      te_tm_hits         [   TE_PHASES];
+longint      te_tm_other        [   TE_PHASES];
 
 function automatic bit te_chained(int unsigned len);
   return len > TERN_HALF_BYTES;
@@ -600,17 +600,17 @@ function automatic void te_bounds(int unsigned p, output int unsigned start,
                                   output int unsigned stop);
   int unsigned total;
   int unsigned last;
-  total = te_chained(TePlan[p].len) ? TERN_PAIRS : TERN_ENTRIES;
-  if (TePlan[p].count == 0) begin
+  total = te_chained(TE_PLAN[p].len) ? TERN_PAIRS : TERN_ENTRIES;
+  if (TE_PLAN[p].count == 0) begin
     start = 0;
     stop  = TERN_ENTRIES;
     return;
   end
-  last = TePlan[p].first + TePlan[p].count;
+  last = TE_PLAN[p].first + TE_PLAN[p].count;
   if (last > total) last = total;
-  if (TePlan[p].first >= last) last = TePlan[p].first;
-  start = te_chained(TePlan[p].len) ? 2 * TePlan[p].first : TePlan[p].first;
-  stop  = te_chained(TePlan[p].len) ? 2 * last : last;
+  if (TE_PLAN[p].first >= last) last = TE_PLAN[p].first;
+  start = te_chained(TE_PLAN[p].len) ? 2 * TE_PLAN[p].first : TE_PLAN[p].first;
+  stop  = te_chained(TE_PLAN[p].len) ? 2 * last : last;
   if (start > stop) start = stop;
 endfunction
 
@@ -621,8 +621,8 @@ always @(negedge tb.clk) begin
     int unsigned start;
     int unsigned stop;
     te_model_pkts = tb.u_sb.pkts_in;
-    p = te_bank_phase[tb.u_sb.model.last_bank(TfStage)];
-    r = tb.u_sb.model.last_match(TfStage);
+    p = te_bank_phase[tb.u_sb.model.last_bank(TF_STAGE)];
+    r = tb.u_sb.model.last_match(TF_STAGE);
     if (p >= 0 && r.ran) begin
       te_pkts[p]++;
       if (r.tern_outside) te_outside[p]++;
@@ -641,13 +641,13 @@ always @(posedge tb.clk) begin
     bit [31:0] tag;
     int p;
     m   = tm_meta_t'(tb.tm_meta);
-    p   = te_bank_phase[m.bank[TfStage]];
+    p   = te_bank_phase[m.bank[TF_STAGE]];
     tag = '0;
-    void'(u_mprog.observed(tb.tm_hdr, TagFirst + TfStage, tag));
+    void'(u_mprog.observed(tb.tm_hdr, TAG_FIRST + TF_STAGE, tag));
     if (p >= 0) begin
       te_tm_pkts[p]++;
-      if (tag[14:12] == TfActTable[0]) te_tm_hits[p]++;
-      else if (tag[14:12] != TfActMiss[0]) te_tm_other[p]++;
+      if (tag[14:12] == TF_ACT_TABLE[0]) te_tm_hits[p]++;
+      else if (tag[14:12] != TF_ACT_MISS[0]) te_tm_other[p]++;
     end
   end
 end
@@ -660,7 +660,7 @@ task automatic te_write_unit(input int unsigned len, input int unsigned unit);
   bit [TERN_KEY_W-1:0] key;
   int unsigned flow;
   int unsigned bytes;
-  flow = $urandom_range(TfPool - 1, 0);
+  flow = $urandom_range(TF_POOL - 1, 0);
   u_mprog.parsed_phv(tf_pool[flow], data, valid);
   key   = u_mprog.key_of(data, te_sel, len);
   bytes = (len > TERN_KEY_BYTES) ? TERN_KEY_BYTES : len;
@@ -668,8 +668,8 @@ task automatic te_write_unit(input int unsigned len, input int unsigned unit);
     tern_entry_t e;
     e.mask  = tf_mask(bytes);
     e.value = u_mprog.value_for(key[TERN_W-1:0], e.mask);
-    e.act   = tf_act(TfActTable[0], unit, 1'b1);
-    u_mprog.tern_write(TfStage, unit, e);
+    e.act   = tf_act(TF_ACT_TABLE[0], unit, 1'b1);
+    u_mprog.tern_write(TF_STAGE, unit, e);
     te_entry_flow[unit] = flow;
   end else begin
     tern_pair_t pair;
@@ -677,8 +677,8 @@ task automatic te_write_unit(input int unsigned len, input int unsigned unit);
     pair.lo_value = u_mprog.value_for(key[TERN_W-1:0], pair.lo_mask);
     pair.hi_mask  = tf_mask(bytes - TERN_HALF_BYTES);
     pair.hi_value = u_mprog.value_for(key[TERN_KEY_W-1:TERN_W], pair.hi_mask);
-    pair.act      = tf_act(TfActTable[0], 2 * unit, 1'b1);
-    u_mprog.tern_pair_write(TfStage, unit, pair);
+    pair.act      = tf_act(TF_ACT_TABLE[0], 2 * unit, 1'b1);
+    u_mprog.tern_pair_write(TF_STAGE, unit, pair);
     te_entry_flow[2*unit]   = flow;
     te_entry_flow[2*unit+1] = flow;
   end
@@ -689,20 +689,21 @@ task automatic te_prepare(input int unsigned p);
   /*verilator no_inline_task*/
   int unsigned total;
   int unsigned last;
-  total = te_chained(TePlan[p].len) ? TERN_PAIRS : TERN_ENTRIES;
-  u_mprog.stage_setup(TfStage, 1'b1, MATCH_TERNARY, TfHitNext[0], TfMissNext[0], TfActMiss[0],
-                      TfMissRow[0], 7000);
-  u_mprog.tern_select(TfStage, te_sel, TePlan[p].len);
-  u_mprog.stage_put(TfStage, SREG_TERN_RANGE, tf_range_word(TePlan[p].first, TePlan[p].count));
-  tb.u_drv.rd_model(tb.u_drv.stage_addr(TfStage, SREG_TERN_RANGE));
-  case (TePlan[p].fill)
-    TeFillRegion: begin
-      last = TePlan[p].first + TePlan[p].count - 1;
+  total = te_chained(TE_PLAN[p].len) ? TERN_PAIRS : TERN_ENTRIES;
+  u_mprog.stage_setup(TF_STAGE, 1'b1, MATCH_TERNARY, TF_HIT_NEXT[0], TF_MISS_NEXT[0],
+                      TF_ACT_MISS[0], TF_MISS_ROW[0], 7000);
+  u_mprog.tern_select(TF_STAGE, te_sel, TE_PLAN[p].len);
+  u_mprog.stage_put(TF_STAGE, SREG_TERN_RANGE, tf_range_word(TE_PLAN[p].first, TE_PLAN[p].count));
+  tb.u_drv.rd_model(tb.u_drv.stage_addr(TF_STAGE, SREG_TERN_RANGE));
+  case (TE_PLAN[p].fill)
+    TE_FILL_REGION: begin
+      last = TE_PLAN[p].first + TE_PLAN[p].count - 1;
       if (last >= total) last = total - 1;
-      for (int unsigned u = TePlan[p].first; u <= last; u++) te_write_unit(TePlan[p].len, u);
+      for (int unsigned u = TE_PLAN[p].first; u <= last; u++) te_write_unit(TE_PLAN[p].len, u);
       // catch-alls next to the region, which only a region one unit off lets hit
-      if (TePlan[p].first > 0) tf_write_catch_all(te_chained(TePlan[p].len), TePlan[p].first - 1);
-      if (last + 1 < total) tf_write_catch_all(te_chained(TePlan[p].len), last + 1);
+      if (TE_PLAN[p].first > 0)
+        tf_write_catch_all(te_chained(TE_PLAN[p].len), TE_PLAN[p].first - 1);
+      if (last + 1 < total) tf_write_catch_all(te_chained(TE_PLAN[p].len), last + 1);
     end
     default: ;
   endcase
@@ -726,7 +727,7 @@ endfunction
 task automatic te_feed();
   /*verilator no_inline_task*/
   while (tf_feeding) begin
-    if (tb.u_src.send_q.size() < TfFeed) send(flow_packet(te_packet_desc()));
+    if (tb.u_src.send_q.size() < TF_FEED) send(flow_packet(te_packet_desc()));
     else @(posedge tb.clk);
   end
 endtask
@@ -739,11 +740,11 @@ task automatic test_ternary_edges();
   u_prog.load_parser();
   begin
     int unsigned conts[$];
-    for (int k = 0; k < NUM_STAGES; k++) conts.push_back(TagFirst + k);
+    for (int k = 0; k < NUM_STAGES; k++) conts.push_back(TAG_FIRST + k);
     u_mprog.load_observe(conts);
   end
   tf_pool.delete();
-  for (int i = 0; i < TfPool; i++) tf_pool.push_back(u_mprog.plain_flow());
+  for (int i = 0; i < TF_POOL; i++) tf_pool.push_back(u_mprog.plain_flow());
   tf_program();
   te_sel = {tf_sel[1], u_mprog.bytes_of_list('{ch(10), ch(6)})};
   foreach (te_entry_flow[i]) te_entry_flow[i] = -1;
@@ -754,7 +755,7 @@ task automatic test_ternary_edges();
     foreach (deps[k]) deps[k] = 2'd0;
     void'(use_latency(deps, 1'b0));
   end
-  for (int p = 0; p < TePhases; p++) begin
+  for (int p = 0; p < TE_PHASES; p++) begin
     te_pkts[p] = 0;
     te_hits[p] = 0;
     te_outside[p] = 0;
@@ -771,15 +772,15 @@ task automatic test_ternary_edges();
   fork
     te_feed();
     begin
-      for (int p = 0; p < TePhases; p++) begin
+      for (int p = 0; p < TE_PHASES; p++) begin
         bit shadow;
         longint wait_start;
         te_prepare(p);
         // packets of the bank's last phase have left before the bank takes the new one
-        repeat (2 * LatShallow) @(posedge tb.clk);
-        shadow = !tb.u_drv.bank_active(TfStage);
+        repeat (2 * LATENCY_SHALLOW) @(posedge tb.clk);
+        shadow = !tb.u_drv.bank_active(TF_STAGE);
         te_bank_phase[shadow] = p;
-        tb.u_drv.flip(TfMask);
+        tb.u_drv.flip(TF_MASK);
         te_hot_flows(p);
         wait_start = tb.cycle;
         while (te_pkts[p] < per_phase && tb.cycle - wait_start < 20 * per_phase) @(posedge tb.clk);
@@ -791,7 +792,7 @@ task automatic test_ternary_edges();
   drain();
   te_counting = 1'b0;
 
-  for (int p = 0; p < TePhases; p++) begin
+  for (int p = 0; p < TE_PHASES; p++) begin
     int unsigned start;
     int unsigned stop;
     bit empty;
@@ -799,7 +800,7 @@ task automatic test_ternary_edges();
     empty = start == stop;
     $display(
         "test: key %0d first %0d count %0d, %0d entries from %0d: %0d packets, %0d hits, %0d decided by the region, TM %0d packets, %0d hits, %0d other actions",
-        TePlan[p].len, TePlan[p].first, TePlan[p].count, stop - start, start, te_pkts[p],
+        TE_PLAN[p].len, TE_PLAN[p].first, TE_PLAN[p].count, stop - start, start, te_pkts[p],
         te_hits[p], te_outside[p], te_tm_pkts[p], te_tm_hits[p], te_tm_other[p]);
     expect_that(te_pkts[p] >= per_phase, $sformatf(
                 "phase %0d: %0d packets, %0d planned", p, te_pkts[p], per_phase));
@@ -822,7 +823,7 @@ task automatic test_ternary_edges();
     end
   end
   $display("test: %0d clocks", tb.cycle);
-  finish(TePhases * per_phase);
+  finish(TE_PHASES * per_phase);
 endtask
 
 task automatic dispatch_ternary_flip(input string name, output bit found);

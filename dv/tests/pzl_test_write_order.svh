@@ -1,11 +1,11 @@
 // stages, their action and a select past the last container
-localparam int unsigned WoStages = 9;
-localparam int unsigned WoAction = 1;
-localparam int unsigned WoNoCont = 230;
+localparam int unsigned WO_STAGES = 9;
+localparam int unsigned WO_ACTION = 1;
+localparam int unsigned WO_NO_CONT = 230;
 
 // stage 7 follows stage 6 under none and stage 8 follows stage 7 under action
-localparam bit [1:0] WoDependency[NUM_STAGES] = '{0, 0, 0, 0, 0, 0, 0, 2, 1, 0, 0, 0};
-localparam int unsigned WoLatency = 122;
+localparam bit [1:0] WO_DEPENDENCY[NUM_STAGES] = '{0, 0, 0, 0, 0, 0, 0, 2, 1, 0, 0, 0};
+localparam int unsigned WO_LATENCY = 122;
 
 typedef struct {
   bit          salu_en[NUM_SALU];
@@ -15,11 +15,11 @@ typedef struct {
   bit          meter;
 } wo_stage_t;
 
-wo_stage_t   wo_cfg      [WoStages];
-int unsigned wo_res      [WoStages];
-longint      wo_met      [WoStages];
-longint      wo_both_out [WoStages];
-longint      wo_colors   [WoStages][4];
+wo_stage_t   wo_cfg      [WO_STAGES];
+int unsigned wo_res      [WO_STAGES];
+longint      wo_met      [WO_STAGES];
+longint      wo_both_out [WO_STAGES];
+longint      wo_colors   [WO_STAGES][4];
 longint      wo_seen_pkts;
 bit          wo_watch = 1'b0;
 
@@ -47,7 +47,7 @@ endfunction
 // the programs of the stages; every VLIW value is an immediate that no stateful output takes
 task automatic wo_program();
   /*verilator no_inline_task*/
-  vliw_slot_t slots[WoStages][NUM_CONT];
+  vliw_slot_t slots[WO_STAGES][NUM_CONT];
   foreach (slots[k, c]) slots[k][c] = '0;
 
   // all four writers on the color container
@@ -66,7 +66,7 @@ task automatic wo_program();
   slots[2][cw(20)] = vslot(VOP_SET, BSRC_IMM, 16'h5555);
 
   // a SALU with no output and a SALU aimed past the last container leave the VLIW result
-  wo_cfg[3] = wo_stage(1'b1, cw(19), 1'b1, WoNoCont, 1'b0);
+  wo_cfg[3] = wo_stage(1'b1, cw(19), 1'b1, WO_NO_CONT, 1'b0);
   wo_cfg[3].out_sel[0] = SOUT_NONE;
   slots[3][cw(19)] = vslot(VOP_SET, BSRC_IMM, 16'h4444);
   slots[3][cw(20)] = vslot(VOP_INVALID);
@@ -92,27 +92,27 @@ task automatic wo_program();
   // registers
   for (int k = 0; k < NUM_STAGES; k++) begin
     int unsigned next;
-    next = (k == WoStages - 1) ? TABLE_END : k + 1;
-    if (k < WoStages) begin
-      wo_res[k] = $urandom_range(ResIdxMax, 0);
-      u_sprog.stage_table(k, MATCH_KEYLESS, next, next, WoAction, wo_res[k]);
-      u_sprog.map_action(k, WoAction, u_sprog.map_entry(
+    next = (k == WO_STAGES - 1) ? TABLE_END : k + 1;
+    if (k < WO_STAGES) begin
+      wo_res[k] = $urandom_range(RES_IDX_MAX, 0);
+      u_sprog.stage_table(k, MATCH_KEYLESS, next, next, WO_ACTION, wo_res[k]);
+      u_sprog.map_action(k, WO_ACTION, u_sprog.map_entry(
                          wo_cfg[k].salu_en[0], 0, wo_cfg[k].salu_en[1], 0, 1'b0, wo_cfg[k].meter));
       for (int s = 0; s < NUM_SALU; s++) begin
         u_sprog.salu_write(k, s, 0, wo_salu(k, s, wo_cfg[k].width[s], wo_cfg[k].out_sel[s],
                                             wo_cfg[k].out_cont[s]));
       end
     end else begin
-      u_sprog.stage_table(k, MATCH_KEYLESS, TABLE_END, TABLE_END, WoAction, 0, 1'b0);
+      u_sprog.stage_table(k, MATCH_KEYLESS, TABLE_END, TABLE_END, WO_ACTION, 0, 1'b0);
     end
   end
   tb.u_drv.flip(12'hFFF);
 
   // instructions and the rows the packets update
-  for (int k = 0; k < WoStages; k++) begin
+  for (int k = 0; k < WO_STAGES; k++) begin
     vliw_slot_t stage_slots[NUM_CONT];
     foreach (stage_slots[c]) stage_slots[c] = slots[k][c];
-    tb.u_drv.instr_write(k, WoAction, stage_slots);
+    tb.u_drv.instr_write(k, WO_ACTION, stage_slots);
     for (int s = 0; s < NUM_SALU; s++) begin
       if (wo_cfg[k].salu_en[s]) begin
         u_sprog.row_write(k, s ? TBL_SALU1 : TBL_SALU0,
@@ -131,7 +131,7 @@ endtask
 always @(negedge tb.clk) begin
   if (wo_watch && tb.u_sb.pkts_in != wo_seen_pkts) begin
     wo_seen_pkts = tb.u_sb.pkts_in;
-    for (int k = 0; k < WoStages; k++) begin
+    for (int k = 0; k < WO_STAGES; k++) begin
       match_res_t r;
       r = tb.u_sb.model.last_match(k);
       if (!r.ran) continue;
@@ -150,17 +150,17 @@ task automatic test_write_order();
   stateful_start();
   tb.u_drv.wait_idle(20000);
   for (int k = 1; k < NUM_STAGES; k++) begin
-    if (WoDependency[k] != 0)
-      tb.u_drv.wr(tb.u_drv.stage_addr(k, SREG_DEPENDENCY), 32'(WoDependency[k]));
+    if (WO_DEPENDENCY[k] != 0)
+      tb.u_drv.wr(tb.u_drv.stage_addr(k, SREG_DEPENDENCY), 32'(WO_DEPENDENCY[k]));
   end
   wo_program();
   tb.u_drv.wait_cmd_idle();
   tb.u_drv.wait_idle();
   tb.u_drv.set_ctrl(1'b1, 1'b0, 4'd0);
-  expect_that(tb.u_sb.model.program_latency() == WoLatency, $sformatf(
+  expect_that(tb.u_sb.model.program_latency() == WO_LATENCY, $sformatf(
               "model latency %0d, %0d by the formula", tb.u_sb.model.program_latency(),
-              WoLatency));
-  tb.u_sb.new_program(WoLatency);
+              WO_LATENCY));
+  tb.u_sb.new_program(WO_LATENCY);
 
   wo_seen_pkts = tb.u_sb.pkts_in;
   wo_watch = 1'b1;

@@ -36,7 +36,7 @@ module pzl_sys_sb
     input logic [META_BITS-1:0] i_out_meta
 );
 
-  localparam int unsigned LatencyLimit = 160;
+  localparam int unsigned LATENCY_LIMIT = 160;
 
   typedef struct {
     hdr_in_t     hdr;
@@ -265,7 +265,7 @@ module pzl_sys_sb
           lat_checked++;
           if (latency < lat_min) lat_min = latency;
           if (latency > lat_max) lat_max = latency;
-          if (latency != int'(model.program_latency()) || latency > LatencyLimit) begin
+          if (latency != int'(model.program_latency()) || latency > LATENCY_LIMIT) begin
             lat_bad++;
             report($sformatf(
                    "packet %0d latency %0d, program %0d", e.seq, latency, model.program_latency()));

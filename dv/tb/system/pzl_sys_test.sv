@@ -8,59 +8,59 @@ module pzl_sys_test
   import pzl_sys_pkg::*;
 ();
 
-  localparam int unsigned Ingress = 0;
-  localparam int unsigned Egress = 1;
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam int unsigned NumTables = 4;
-  localparam table_e StateTables[NumTables] = '{TBL_SALU0, TBL_SALU1, TBL_COUNTER, TBL_METER};
+  localparam int unsigned INGRESS_BLOCK = 0;
+  localparam int unsigned EGRESS_BLOCK = 1;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam int unsigned NUM_TABLES = 4;
+  localparam table_e STATEFUL_TABLES[NUM_TABLES] = '{TBL_SALU0, TBL_SALU1, TBL_COUNTER, TBL_METER};
   localparam int unsigned COPY_W = 256;
-  localparam string BlockNames[2] = '{"ingress", "egress"};
+  localparam string BLOCK_NAMES[2] = '{"ingress", "egress"};
 
   // the stage that both programs run in, and its miss resources
-  localparam int unsigned ProgStage = 0;
-  localparam bit [4:0] ActMiss = 5'd1;
-  localparam int unsigned MissAdRow = 7;
-  localparam int unsigned MissResource = 5;
-  localparam bit [15:0] PushedVid = 16'h0ABC;
+  localparam int unsigned PROG_STAGE = 0;
+  localparam bit [4:0] SYS_ACT_MISS = 5'd1;
+  localparam int unsigned MISS_AD_ROW = 7;
+  localparam int unsigned MISS_RES_IDX = 5;
+  localparam bit [15:0] PUSHED_VID = 16'h0ABC;
 
   // later tables: a ternary and an exact table in each block, in stages apart
-  localparam int unsigned IngressTernStage = 3;
-  localparam int unsigned IngressExactStage = 6;
-  localparam int unsigned EgressTernStage = 2;
-  localparam int unsigned EgressExactStage = 7;
-  localparam bit [4:0] ActRoute = 5'd2;
-  localparam bit [4:0] ActDrop = 5'd3;
-  localparam bit [4:0] ActMcast = 5'd4;
-  localparam bit [4:0] ActMirror = 5'd5;
-  localparam int unsigned TernMcastGroup = 2;
-  localparam int unsigned TernMirrorSession = 2;
-  localparam bit [RID_W-1:0] DroppedRid = 16'h0201;
+  localparam int unsigned INGRESS_TERN_STAGE = 3;
+  localparam int unsigned INGRESS_EXACT_STAGE = 6;
+  localparam int unsigned EGRESS_TERN_STAGE = 2;
+  localparam int unsigned EGRESS_EXACT_STAGE = 7;
+  localparam bit [4:0] SYS_ACT_ROUTE = 5'd2;
+  localparam bit [4:0] SYS_ACT_DROP = 5'd3;
+  localparam bit [4:0] SYS_ACT_MCAST = 5'd4;
+  localparam bit [4:0] SYS_ACT_MIRROR = 5'd5;
+  localparam int unsigned TERN_MCAST_GROUP = 2;
+  localparam int unsigned TERN_MIRROR_SESSION = 2;
+  localparam bit [RID_W-1:0] DROPPED_RID = 16'h0201;
 
   // routes of the ingress exact table, and addresses the egress exact table drops
-  localparam bit [31:0] RouteBase = 32'h0A01_0000;
-  localparam int unsigned RouteCount = 12;
+  localparam bit [31:0] ROUTE_BASE = 32'h0A01_0000;
+  localparam int unsigned ROUTE_COUNT = 12;
 
-  // routes from RouteStatic on, and the addresses past the first RouteCount, are inserted,
+  // routes from ROUTE_STATIC on, and the addresses past the first ROUTE_COUNT, are inserted,
   // deleted or given new action data under traffic, as is one more address of the egress table
-  localparam int unsigned RouteStatic = 8;
-  localparam int unsigned RouteAddresses = 16;
-  localparam int unsigned ChurnEvery = 15;
+  localparam int unsigned ROUTE_STATIC = 8;
+  localparam int unsigned ROUTE_ADDRESSES = 16;
+  localparam int unsigned CHURN_EVERY = 15;
 
   // headers that break the interface rules, and the parser error they get
-  localparam int unsigned BadPct = 5;
-  localparam bit [7:0] ParseErrBadHdr = 8'd4;
+  localparam int unsigned BAD_PCT = 5;
+  localparam bit [7:0] PARSE_ERR_BAD_HDR = 8'd4;
 
   // digest types: a routed packet in the ingress, a packet dropped by either egress table
-  localparam bit [7:0] DigestRoute = 8'd1;
-  localparam bit [7:0] DigestRid = 8'd2;
-  localparam bit [7:0] DigestBlocked = 8'd3;
-  localparam int unsigned RouteAdBase = 16;
-  localparam bit [31:0] BlockedBase = 32'h0A02_0000;
-  localparam int unsigned BlockedCount = 4;
+  localparam bit [7:0] DIGEST_ROUTE = 8'd1;
+  localparam bit [7:0] DIGEST_RID = 8'd2;
+  localparam bit [7:0] DIGEST_BLOCKED = 8'd3;
+  localparam int unsigned ROUTE_AD_BASE = 16;
+  localparam bit [31:0] BLOCKED_BASE = 32'h0A02_0000;
+  localparam int unsigned BLOCKED_COUNT = 4;
 
   // route ports avoid the mirror sessions' ports, so that no route makes a mirror copy share
   // its original's port
-  localparam int unsigned RoutePorts[4] = '{1, 2, 4, 5};
+  localparam int unsigned ROUTE_PORTS[4] = '{1, 2, 4, 5};
 
   string       test_name = "system";
   int unsigned seed = 1;
@@ -109,7 +109,7 @@ module pzl_sys_test
   endfunction
 
   function automatic pzl_model block_model(int unsigned block);
-    return (block == Ingress) ? tb.u_sb_ingress.model : tb.u_sb_egress.model;
+    return (block == INGRESS_BLOCK) ? tb.u_sb_ingress.model : tb.u_sb_egress.model;
   endfunction
 
   // register access of one block
@@ -118,11 +118,11 @@ module pzl_sys_test
 
   task automatic write_resp(input int unsigned block, input logic [19:0] addr,
                             input logic [31:0] data, output logic [1:0] resp);
-    if (block == Ingress) tb.u_axil_ingress.write(addr, data, 4'hF, resp);
+    if (block == INGRESS_BLOCK) tb.u_axil_ingress.write(addr, data, 4'hF, resp);
     else tb.u_axil_egress.write(addr, data, 4'hF, resp);
-    if (resp == RespOkay) block_model(block).reg_write(addr, data);
-    if (resp == RespOkay && addr == GLOBAL_BASE + 20'(REG_CMD_ADDR)) cmd_addr[block] = data;
-    if (resp == RespOkay && addr == GLOBAL_BASE + 20'(REG_CMD) && data[CMD_OP_LSB+:3] == OP_WRITE)
+    if (resp == RESP_OKAY) block_model(block).reg_write(addr, data);
+    if (resp == RESP_OKAY && addr == GLOBAL_BASE + 20'(REG_CMD_ADDR)) cmd_addr[block] = data;
+    if (resp == RESP_OKAY && addr == GLOBAL_BASE + 20'(REG_CMD) && data[CMD_OP_LSB+:3] == OP_WRITE)
       note_write(block, data);
   endtask
 
@@ -139,23 +139,23 @@ module pzl_sys_test
     for (int i = 0; i < STAGING_WORDS; i++) w.data[32*i+:32] = model.staging[i];
     if (tb.u_sb_ingress.selftest && writes_noted == 0) w.ctrl.addr ^= 1'b1;
     writes_noted++;
-    if (block == Ingress) tb.u_sb_ingress.issued_q.push_back(w);
+    if (block == INGRESS_BLOCK) tb.u_sb_ingress.issued_q.push_back(w);
     else tb.u_sb_egress.issued_q.push_back(w);
   endfunction
 
   task automatic wr(input int unsigned block, input logic [19:0] addr, input logic [31:0] data);
     logic [1:0] resp;
     write_resp(block, addr, data, resp);
-    expect_that(resp == RespOkay, $sformatf(
-                "%s: write %05h answered %0d", BlockNames[block], addr, resp));
+    expect_that(resp == RESP_OKAY, $sformatf(
+                "%s: write %05h answered %0d", BLOCK_NAMES[block], addr, resp));
   endtask
 
   task automatic rd(input int unsigned block, input logic [19:0] addr, output logic [31:0] data);
     logic [1:0] resp;
-    if (block == Ingress) tb.u_axil_ingress.read(addr, data, resp);
+    if (block == INGRESS_BLOCK) tb.u_axil_ingress.read(addr, data, resp);
     else tb.u_axil_egress.read(addr, data, resp);
-    expect_that(resp == RespOkay, $sformatf(
-                "%s: read %05h answered %0d", BlockNames[block], addr, resp));
+    expect_that(resp == RESP_OKAY, $sformatf(
+                "%s: read %05h answered %0d", BLOCK_NAMES[block], addr, resp));
   endtask
 
   task automatic rd_expect(input int unsigned block, input logic [19:0] addr,
@@ -163,7 +163,7 @@ module pzl_sys_test
     logic [31:0] data;
     rd(block, addr, data);
     expect_that(data == expected, $sformatf(
-                "%s: %s read %08h, expected %08h", BlockNames[block], what, data, expected));
+                "%s: %s read %08h, expected %08h", BLOCK_NAMES[block], what, data, expected));
   endtask
 
   task automatic wait_status(input int unsigned block, input int unsigned bit_index,
@@ -175,7 +175,7 @@ module pzl_sys_test
       rd(block, GLOBAL_BASE + 20'(REG_STATUS), status);
       polls++;
     end while (!status[bit_index] && polls < 2000);
-    expect_that(status[bit_index], $sformatf("%s: STATUS.%s never set", BlockNames[block], what));
+    expect_that(status[bit_index], $sformatf("%s: STATUS.%s never set", BLOCK_NAMES[block], what));
   endtask
 
   task automatic wait_cmd_idle(input int unsigned block);
@@ -185,7 +185,7 @@ module pzl_sys_test
       rd(block, GLOBAL_BASE + 20'(REG_CMD_STATUS), status);
       polls++;
     end while (status[0] && polls < 5000);
-    expect_that(!status[0], $sformatf("%s: CMD_STATUS.busy never cleared", BlockNames[block]));
+    expect_that(!status[0], $sformatf("%s: CMD_STATUS.busy never cleared", BLOCK_NAMES[block]));
   endtask
 
   // a program item by item; instruction chunks of all zeros are left as initialization wrote them
@@ -212,7 +212,7 @@ module pzl_sys_test
     wr(block, GLOBAL_BASE + 20'(REG_CMD),
        (32'(stage) << CMD_STAGE_LSB) | (32'(tbl) << CMD_TABLE_LSB) | (32'(OP_READ) << CMD_OP_LSB));
     wait_cmd_idle(block);
-    if (block == Ingress) begin
+    if (block == INGRESS_BLOCK) begin
       expect_that(tb.u_sb_ingress.read_q.size() != 0, "ingress: read with no read slot");
       if (tb.u_sb_ingress.read_q.size() != 0) expected = tb.u_sb_ingress.read_q.pop_front();
     end else begin
@@ -223,7 +223,7 @@ module pzl_sys_test
       rd(block, GLOBAL_BASE + 20'(REG_STAGING) + 20'(4 * i), word);
       expect_that(word == expected.data[32*i+:32], $sformatf(
                   "%s: stage %0d table %0d row %0d word %0d read %08h, model %08h",
-                  BlockNames[block],
+                  BLOCK_NAMES[block],
                   stage,
                   tbl,
                   row,
@@ -271,13 +271,13 @@ module pzl_sys_test
     int unsigned conts[$];
     stage_cfg_t  cfg;
     mac_key(conts);
-    cfg = exact_cfg(conts, 32'h5EED_0001, 4'(next), 4'(next), ActMiss);
-    cfg.miss_ad_addr = MissAdRow;
-    cfg.miss_res_idx = MissResource;
-    stage_cfg_prog(prog, ProgStage, cfg);
-    prog.push_back(reg_item(stage_addr(ProgStage, SREG_ACTION_MAP), 32'h0000_C000));
-    instr_prog(prog, ProgStage, ActMiss, slots);
-    ad_prog(prog, ProgStage, MissAdRow, ad);
+    cfg = exact_cfg(conts, 32'h5EED_0001, 4'(next), 4'(next), SYS_ACT_MISS);
+    cfg.miss_ad_addr = MISS_AD_ROW;
+    cfg.miss_res_idx = MISS_RES_IDX;
+    stage_cfg_prog(prog, PROG_STAGE, cfg);
+    prog.push_back(reg_item(stage_addr(PROG_STAGE, SREG_ACTION_MAP), 32'h0000_C000));
+    instr_prog(prog, PROG_STAGE, SYS_ACT_MISS, slots);
+    ad_prog(prog, PROG_STAGE, MISS_AD_ROW, ad);
   endfunction
 
   // a ternary table on one container; its entries go in with the table
@@ -360,10 +360,10 @@ module pzl_sys_test
 
   function automatic void route_prog(inout prog_t prog, input int unsigned index, input route_t r);
     bit [31:0] addr;
-    addr = RouteBase + 32'(index);
-    ad_prog(prog, IngressExactStage, RouteAdBase + index, route_ad(r));
+    addr = ROUTE_BASE + 32'(index);
+    ad_prog(prog, INGRESS_EXACT_STAGE, ROUTE_AD_BASE + index, route_ad(r));
     void'(route_table.insert(
-        prog, EXACT_KEY_W'(addr), ActRoute, AD_ADDR_W'(RouteAdBase + index), 0
+        prog, EXACT_KEY_W'(addr), SYS_ACT_ROUTE, AD_ADDR_W'(ROUTE_AD_BASE + index), 0
     ));
     routes[addr] = r;
   endfunction
@@ -373,28 +373,28 @@ module pzl_sys_test
   // queue
   function automatic void ingress_tables_prog(inout prog_t prog);
     vliw_slot_t slots[NUM_CONT];
-    tern_stage_prog(prog, IngressTernStage, C_UDP_DPORT, IngressExactStage);
-    stage_cfg_prog(prog, IngressExactStage, exact_stage_cfg(TABLE_END));
-    prog.push_back(flip_item(
-                   12'((1 << ProgStage) | (1 << IngressTernStage) | (1 << IngressExactStage))));
+    tern_stage_prog(prog, INGRESS_TERN_STAGE, C_UDP_DPORT, INGRESS_EXACT_STAGE);
+    stage_cfg_prog(prog, INGRESS_EXACT_STAGE, exact_stage_cfg(TABLE_END));
+    prog.push_back(
+        flip_item(12'((1 << PROG_STAGE) | (1 << INGRESS_TERN_STAGE) | (1 << INGRESS_EXACT_STAGE))));
 
-    one_slot_prog(prog, IngressTernStage, ActDrop, C_FLAGS, drop_slot());
-    one_slot_prog(prog, IngressTernStage, ActMcast, C_MCAST, vliw_slot(
-                  VOP_SET, BSRC_IMM, 0, 16'(TernMcastGroup)));
-    one_slot_prog(prog, IngressTernStage, ActMirror, C_MIRROR, vliw_slot(
-                  VOP_SET, BSRC_IMM, 0, 16'(TernMirrorSession)));
-    tern_entry_prog(prog, IngressTernStage, 0, 16'hD000, 16'hFF00, ActDrop);
-    tern_entry_prog(prog, IngressTernStage, 1, 16'hD200, 16'hFE00, ActMcast);
-    tern_entry_prog(prog, IngressTernStage, 2, 16'hD000, 16'hF000, ActMirror);
+    one_slot_prog(prog, INGRESS_TERN_STAGE, SYS_ACT_DROP, C_FLAGS, drop_slot());
+    one_slot_prog(prog, INGRESS_TERN_STAGE, SYS_ACT_MCAST, C_MCAST, vliw_slot(
+                  VOP_SET, BSRC_IMM, 0, 16'(TERN_MCAST_GROUP)));
+    one_slot_prog(prog, INGRESS_TERN_STAGE, SYS_ACT_MIRROR, C_MIRROR, vliw_slot(
+                  VOP_SET, BSRC_IMM, 0, 16'(TERN_MIRROR_SESSION)));
+    tern_entry_prog(prog, INGRESS_TERN_STAGE, 0, 16'hD000, 16'hFF00, SYS_ACT_DROP);
+    tern_entry_prog(prog, INGRESS_TERN_STAGE, 1, 16'hD200, 16'hFE00, SYS_ACT_MCAST);
+    tern_entry_prog(prog, INGRESS_TERN_STAGE, 2, 16'hD000, 16'hF000, SYS_ACT_MIRROR);
 
     foreach (slots[c]) slots[c] = '0;
     slots[C_EGRESS_PORT] = vliw_slot(VOP_SET, BSRC_ACTION_DATA, 0);
     slots[C_QUEUE] = vliw_slot(VOP_SET, BSRC_ACTION_DATA, 2);
-    slots[C_DIGEST_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'(DigestRoute));
-    instr_prog(prog, IngressExactStage, ActRoute, slots);
-    digest_list_prog(prog, DigestRoute, '{C_IPV4_DST, C_EGRESS_PORT, C_QUEUE});
-    route_table = new(IngressExactStage, exact_stage_cfg(TABLE_END));
-    for (int i = 0; i < RouteCount; i++) begin
+    slots[C_DIGEST_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'(DIGEST_ROUTE));
+    instr_prog(prog, INGRESS_EXACT_STAGE, SYS_ACT_ROUTE, slots);
+    digest_list_prog(prog, DIGEST_ROUTE, '{C_IPV4_DST, C_EGRESS_PORT, C_QUEUE});
+    route_table = new(INGRESS_EXACT_STAGE, exact_stage_cfg(TABLE_END));
+    for (int i = 0; i < ROUTE_COUNT; i++) begin
       route_t r;
       r.port  = PORT_W'(route_port(i));
       r.queue = QUEUE_W'($urandom_range(TM_QUEUES - 1, 0));
@@ -405,26 +405,26 @@ module pzl_sys_test
   // egress tables past stage 0: the ternary table drops one replication id and the exact
   // table drops a few IPv4 destinations
   function automatic void egress_tables_prog(inout prog_t prog);
-    tern_stage_prog(prog, EgressTernStage, C_RID, EgressExactStage);
-    stage_cfg_prog(prog, EgressExactStage, exact_stage_cfg(TABLE_END));
+    tern_stage_prog(prog, EGRESS_TERN_STAGE, C_RID, EGRESS_EXACT_STAGE);
+    stage_cfg_prog(prog, EGRESS_EXACT_STAGE, exact_stage_cfg(TABLE_END));
     prog.push_back(flip_item(
-                   12'((1 << ProgStage) | (1 << EgressTernStage) | (1 << EgressExactStage))));
+                   12'((1 << PROG_STAGE) | (1 << EGRESS_TERN_STAGE) | (1 << EGRESS_EXACT_STAGE))));
 
-    drop_digest_prog(prog, EgressTernStage, ActDrop, DigestRid);
-    tern_entry_prog(prog, EgressTernStage, 0, 16'(DroppedRid), 16'hFFFF, ActDrop);
-    digest_list_prog(prog, DigestRid, '{C_RID, C_EGRESS_PORT});
+    drop_digest_prog(prog, EGRESS_TERN_STAGE, SYS_ACT_DROP, DIGEST_RID);
+    tern_entry_prog(prog, EGRESS_TERN_STAGE, 0, 16'(DROPPED_RID), 16'hFFFF, SYS_ACT_DROP);
+    digest_list_prog(prog, DIGEST_RID, '{C_RID, C_EGRESS_PORT});
 
-    drop_digest_prog(prog, EgressExactStage, ActDrop, DigestBlocked);
-    digest_list_prog(prog, DigestBlocked, '{C_IPV4_DST, C_DEQ_DEPTH, C_COPY});
-    blocked_table = new(EgressExactStage, exact_stage_cfg(TABLE_END));
-    for (int i = 0; i < BlockedCount; i++) begin
-      void'(blocked_table.insert(prog, EXACT_KEY_W'(BlockedBase + 32'(i)), ActDrop, 0, 0));
-      blocked[BlockedBase+32'(i)] = 1'b1;
+    drop_digest_prog(prog, EGRESS_EXACT_STAGE, SYS_ACT_DROP, DIGEST_BLOCKED);
+    digest_list_prog(prog, DIGEST_BLOCKED, '{C_IPV4_DST, C_DEQ_DEPTH, C_COPY});
+    blocked_table = new(EGRESS_EXACT_STAGE, exact_stage_cfg(TABLE_END));
+    for (int i = 0; i < BLOCKED_COUNT; i++) begin
+      void'(blocked_table.insert(prog, EXACT_KEY_W'(BLOCKED_BASE + 32'(i)), SYS_ACT_DROP, 0, 0));
+      blocked[BLOCKED_BASE+32'(i)] = 1'b1;
     end
   endfunction
 
   function automatic int unsigned route_port(int unsigned index);
-    return RoutePorts[(index*7+$urandom_range(3, 0))%4];
+    return ROUTE_PORTS[(index*7+$urandom_range(3, 0))%4];
   endfunction
 
   // a VLAN tag pushed on every packet, and the TM's decisions taken from header fields
@@ -435,7 +435,7 @@ module pzl_sys_test
     deparser_prog(prog);
     foreach (slots[c]) slots[c] = '0;
     slots[C_ETH_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h8100);
-    slots[C_VLAN0_TCI] = vliw_slot(VOP_SET, BSRC_IMM, 0, PushedVid);
+    slots[C_VLAN0_TCI] = vliw_slot(VOP_SET, BSRC_IMM, 0, PUSHED_VID);
     slots[C_VLAN0_TYPE] = vliw_slot(VOP_SET, BSRC_IMM, 0, 16'h0800);
     slots[C_EGRESS_PORT] =
         vliw_slot(VOP_AND, BSRC_IMM, 0, 16'(TM_PORTS - 1), group_index(C_UDP_SPORT));
@@ -449,7 +449,7 @@ module pzl_sys_test
     slots[W_BASE+51] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_TS_LO));
     ad = '0;
     ad[31:0] = 32'hB21D_6E00;
-    miss_stage_prog(prog, slots, ad, IngressTernStage);
+    miss_stage_prog(prog, slots, ad, INGRESS_TERN_STAGE);
     ingress_tables_prog(prog);
   endfunction
 
@@ -478,14 +478,14 @@ module pzl_sys_test
     slots[W_BASE+51] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, group_index(C_MTIME_LO));
     slots[W_BASE+52] = vliw_slot(VOP_ADD, BSRC_IMM, 0, 16'h1, 48);
     slots[W_BASE+53] = vliw_slot(VOP_COPY, BSRC_ZERO, 0, 0, 50);
-    miss_stage_prog(prog, slots, '0, EgressTernStage);
+    miss_stage_prog(prog, slots, '0, EGRESS_TERN_STAGE);
     egress_tables_prog(prog);
   endfunction
 
   // the TM's groups and sessions; session 1 sends to the port that its originals mostly use
-  localparam int unsigned SamePortSession = 1;
-  localparam int unsigned SamePort = 3;
-  localparam int unsigned SessionPorts[4] = '{0, SamePort, 6, 7};
+  localparam int unsigned SAME_PORT_SESSION = 1;
+  localparam int unsigned SAME_PORT = 3;
+  localparam int unsigned SESSION_PORTS[4] = '{0, SAME_PORT, 6, 7};
 
   function automatic tm_target_t target(int unsigned port, int unsigned queue, int unsigned rid);
     tm_target_t t;
@@ -499,9 +499,9 @@ module pzl_sys_test
     tb.u_tm.groups[1] = '{target(1, 0, 16'h0101), target(2, 1, 16'h0102), target(5, 0, 16'h0105)};
     tb.u_tm.groups[2] = '{target(0, 2, 16'h0200), target(4, 3, 16'h0201)};
     tb.u_tm.groups[3] = '{target(3, 0, 16'h0300), target(3, 0, 16'h0301), target(7, 1, 16'hFFFF)};
-    tb.u_tm.sessions[SamePortSession] = target(SessionPorts[1], 0, 0);
-    tb.u_tm.sessions[2] = target(SessionPorts[2], 1, 0);
-    tb.u_tm.sessions[3] = target(SessionPorts[3], 3, 0);
+    tb.u_tm.sessions[SAME_PORT_SESSION] = target(SESSION_PORTS[1], 0, 0);
+    tb.u_tm.sessions[2] = target(SESSION_PORTS[2], 1, 0);
+    tb.u_tm.sessions[3] = target(SESSION_PORTS[3], 3, 0);
   endfunction
 
   // packets: untagged IPv4 and UDP, with the TM's decisions in header fields
@@ -545,10 +545,10 @@ module pzl_sys_test
       d.drop = 1'b1;
       d.tern_hit = 0;
     end else if ((high & 8'hFE) == 8'hD2) begin
-      d.mcast = 16'(TernMcastGroup);
+      d.mcast = 16'(TERN_MCAST_GROUP);
       d.tern_hit = 1;
     end else if ((high & 8'hF0) == 8'hD0) begin
-      d.mirror   = 16'(TernMirrorSession);
+      d.mirror   = 16'(TERN_MIRROR_SESSION);
       d.tern_hit = 2;
     end
     dst = bytes32(bytes, 30);
@@ -564,7 +564,7 @@ module pzl_sys_test
 
   // a packet queued by the ingress, dropped by the egress
   function automatic bit egress_drop(tm_copy_t c, byte unsigned queued[$]);
-    return queued[26][1] || c.rid == DroppedRid || blocked.exists(bytes32(queued, 34));
+    return queued[26][1] || c.rid == DROPPED_RID || blocked.exists(bytes32(queued, 34));
   endfunction
 
   function automatic bit egress_settled(byte unsigned queued[$]);
@@ -585,12 +585,12 @@ module pzl_sys_test
     decision_t           d;
     int unsigned         pick;
     int                  bad;
-    bad = ($urandom_range(99, 0) < BadPct) ? int'($urandom_range(2, 0)) : -1;
+    bad = ($urandom_range(99, 0) < BAD_PCT) ? int'($urandom_range(2, 0)) : -1;
     length = (bad >= 0) ? $urandom_range(200, 64) : draw_length();
     session = ($urandom_range(99, 0) < 30) ? $urandom_range(3, 1) : 0;
     group = ($urandom_range(99, 0) < 20) ? $urandom_range(3, 1) : 0;
     port = $urandom_range(TM_PORTS - 1, 0);
-    if (session == SamePortSession && group == 0 && $urandom_range(99, 0) < 80) port = SamePort;
+    if (session == SAME_PORT_SESSION && group == 0 && $urandom_range(99, 0) < 80) port = SAME_PORT;
     ttl = 8'($urandom_range(255, 16)) & 8'hFC;
     if ($urandom_range(99, 0) < 5) ttl[0] = 1'b1;
     if ($urandom_range(99, 0) < 6) ttl[1] = 1'b1;
@@ -598,13 +598,13 @@ module pzl_sys_test
 
     // destinations: routes, addresses the egress drops, others
     pick = $urandom_range(99, 0);
-    if (pick < 30) dst = RouteBase + 32'($urandom_range(RouteAddresses - 1, 0));
-    else if (pick < 35) dst = BlockedBase + 32'($urandom_range(BlockedCount, 0));
+    if (pick < 30) dst = ROUTE_BASE + 32'($urandom_range(ROUTE_ADDRESSES - 1, 0));
+    else if (pick < 35) dst = BLOCKED_BASE + 32'($urandom_range(BLOCKED_COUNT, 0));
     else dst = {8'd192, 8'd168, 16'($urandom)};
 
     // a packet to a churned route keeps to the route ports whichever entry it meets, so that
     // the mirror copies that share their original's port stay known
-    if (churned.exists(dst)) port = RoutePorts[$urandom_range(3, 0)];
+    if (churned.exists(dst)) port = ROUTE_PORTS[$urandom_range(3, 0)];
     dport_high = 8'($urandom);
     if ($urandom_range(99, 0) < 12) dport_high = 8'hD0 | 8'($urandom_range(15, 0));
 
@@ -638,7 +638,7 @@ module pzl_sys_test
     if (bad < 0) begin
       if (!d.drop && length + 4 > MAX_QUEUED_LEN) planned_oversize++;
       if (!d.drop && length + 4 <= MAX_QUEUED_LEN && d.mirror != 0 && d.mcast == 0 &&
-        d.port == SessionPorts[d.mirror])
+        d.port == SESSION_PORTS[d.mirror])
         planned_same_port_mirror++;
       if (d.routed) planned_routed++;
       if (!d.settled) planned_churned++;
@@ -713,7 +713,7 @@ module pzl_sys_test
     end
     stimulus_check(
         {o.seen.hdr[8*12+:8], o.seen.hdr[8*13+:8]} == 16'h8100 &&
-                   {o.seen.hdr[8*14+:8], o.seen.hdr[8*15+:8]} == PushedVid &&
+                   {o.seen.hdr[8*14+:8], o.seen.hdr[8*15+:8]} == PUSHED_VID &&
                    {o.seen.hdr[8*16+:8], o.seen.hdr[8*17+:8]} == 16'h0800,
         $sformatf("%s VLAN tag", what));
     for (int i = 14; i < 42; i++) begin
@@ -750,7 +750,7 @@ module pzl_sys_test
   function automatic void check_bad_ingress(block_out_t o, tm_meta_t word, string what,
                                             int unsigned length);
     stimulus_check(
-        word.parse_err == ParseErrBadHdr && word.payload_off == 0, $sformatf(
+        word.parse_err == PARSE_ERR_BAD_HDR && word.payload_off == 0, $sformatf(
         "%s bad header: parse error %0d, payload_off %0d", what, word.parse_err, word.payload_off));
     stimulus_check(
         word.in_port == o.hdr.port && word.pkt_len == PKT_LEN_W'(length) &&
@@ -759,7 +759,7 @@ module pzl_sys_test
     stimulus_check(word.user[2] == 32'hB21D_6E00 && word.user[3] == o.hdr.timestamp[31:0],
                    $sformatf("%s bad header: user words", what));
     if (!word.drop && word.mirror >= 1 && word.mirror <= 3 && word.mcast == 0 &&
-        word.egress_port == SessionPorts[word.mirror])
+        word.egress_port == SESSION_PORTS[word.mirror])
       planned_same_port_mirror++;
   endfunction
 
@@ -830,17 +830,17 @@ module pzl_sys_test
   );
 
   // the peek keeps the egress block's copies from stage 16 on
-  localparam int unsigned PeekEgressStage = 16;
+  localparam int unsigned PEEK_EGRESS_STAGE = 16;
 
   function automatic logic [COPY_W-1:0] copied_row(int unsigned block, int unsigned stage,
                                                    int unsigned t, int unsigned row);
     bit [COPY_W-1:0] value;
-    if (pzl_peek_row(stage + block * PeekEgressStage, t, row, value) == 0) begin
+    if (pzl_peek_row(stage + block * PEEK_EGRESS_STAGE, t, row, value) == 0) begin
       tb_error($sformatf(
                "%s: stage %0d table %0d row %0d has no copy",
-               BlockNames[block],
+               BLOCK_NAMES[block],
                stage,
-               StateTables[t],
+               STATEFUL_TABLES[t],
                row
                ));
       return 'x;
@@ -859,9 +859,9 @@ module pzl_sys_test
       if (rows_bad <= 20)
         tb_error($sformatf(
                  "%s: stage %0d table %0d row %0d holds %0h, model %0h",
-                 BlockNames[block],
+                 BLOCK_NAMES[block],
                  stage,
-                 StateTables[t],
+                 STATEFUL_TABLES[t],
                  row,
                  seen,
                  expected
@@ -904,34 +904,34 @@ module pzl_sys_test
   for (genvar k = 0; k < NUM_STAGES; k++) begin : g_arrays
     always @(compare_start) begin
       for (int r = 0; r < SALU_ROWS; r++) begin
-        compare_row(Ingress, k, 0, r,
+        compare_row(INGRESS_BLOCK, k, 0, r,
                     COPY_W'(tb.u_ingress_block.u_core.g_stage[k].u_stage.u_state.u_salu0.u_ram.g_flop.mem_r[r]),
-                    model_row(Ingress, k, 0, r));
-        compare_row(Ingress, k, 1, r,
+                    model_row(INGRESS_BLOCK, k, 0, r));
+        compare_row(INGRESS_BLOCK, k, 1, r,
                     COPY_W'(tb.u_ingress_block.u_core.g_stage[k].u_stage.u_state.u_salu1.u_ram.g_flop.mem_r[r]),
-                    model_row(Ingress, k, 1, r));
-        compare_row(Egress, k, 0, r,
+                    model_row(INGRESS_BLOCK, k, 1, r));
+        compare_row(EGRESS_BLOCK, k, 0, r,
                     COPY_W'(tb.u_egress_block.u_core.g_stage[k].u_stage.u_state.u_salu0.u_ram.g_flop.mem_r[r]),
-                    model_row(Egress, k, 0, r));
-        compare_row(Egress, k, 1, r,
+                    model_row(EGRESS_BLOCK, k, 0, r));
+        compare_row(EGRESS_BLOCK, k, 1, r,
                     COPY_W'(tb.u_egress_block.u_core.g_stage[k].u_stage.u_state.u_salu1.u_ram.g_flop.mem_r[r]),
-                    model_row(Egress, k, 1, r));
+                    model_row(EGRESS_BLOCK, k, 1, r));
       end
       for (int r = 0; r < COUNTER_ROWS; r++) begin
-        compare_row(Ingress, k, 2, r,
+        compare_row(INGRESS_BLOCK, k, 2, r,
                     COPY_W'(tb.u_ingress_block.u_core.g_stage[k].u_stage.u_state.u_counter.u_ram.g_flop.mem_r[r]),
-                    model_row(Ingress, k, 2, r));
-        compare_row(Egress, k, 2, r,
+                    model_row(INGRESS_BLOCK, k, 2, r));
+        compare_row(EGRESS_BLOCK, k, 2, r,
                     COPY_W'(tb.u_egress_block.u_core.g_stage[k].u_stage.u_state.u_counter.u_ram.g_flop.mem_r[r]),
-                    model_row(Egress, k, 2, r));
+                    model_row(EGRESS_BLOCK, k, 2, r));
       end
       for (int r = 0; r < METER_ROWS; r++) begin
-        compare_row(Ingress, k, 3, r,
+        compare_row(INGRESS_BLOCK, k, 3, r,
                     COPY_W'(tb.u_ingress_block.u_core.g_stage[k].u_stage.u_state.u_meter.u_ram.g_flop.mem_r[r]),
-                    model_row(Ingress, k, 3, r));
-        compare_row(Egress, k, 3, r,
+                    model_row(INGRESS_BLOCK, k, 3, r));
+        compare_row(EGRESS_BLOCK, k, 3, r,
                     COPY_W'(tb.u_egress_block.u_core.g_stage[k].u_stage.u_state.u_meter.u_ram.g_flop.mem_r[r]),
-                    model_row(Egress, k, 3, r));
+                    model_row(EGRESS_BLOCK, k, 3, r));
       end
       compare_done++;
     end
@@ -957,10 +957,10 @@ module pzl_sys_test
     /*verilator no_inline_task*/
     int unsigned rows[$];
     for (int k = 0; k < NUM_STAGES; k++) begin
-      foreach (StateTables[t]) begin
-        block_model(block).touched_rows(k, StateTables[t], rows);
+      foreach (STATEFUL_TABLES[t]) begin
+        block_model(block).touched_rows(k, STATEFUL_TABLES[t], rows);
         foreach (rows[i])
-        table_read(block, k, StateTables[t], rows[i], table_words(StateTables[t]));
+        table_read(block, k, STATEFUL_TABLES[t], rows[i], table_words(STATEFUL_TABLES[t]));
       end
     end
   endtask
@@ -990,20 +990,20 @@ module pzl_sys_test
     bit          [31:0] addr;
     route_t             r;
     if ($urandom_range(3, 0) == 0) begin
-      addr = BlockedBase + 32'(BlockedCount);
+      addr = BLOCKED_BASE + 32'(BLOCKED_COUNT);
       if (blocked.exists(addr)) begin
         void'(blocked_table.remove(prog, EXACT_KEY_W'(addr)));
         blocked.delete(addr);
       end else begin
-        void'(blocked_table.insert(prog, EXACT_KEY_W'(addr), ActDrop, 0, 0));
+        void'(blocked_table.insert(prog, EXACT_KEY_W'(addr), SYS_ACT_DROP, 0, 0));
         blocked[addr] = 1'b1;
       end
-      issue(Egress, prog);
+      issue(EGRESS_BLOCK, prog);
       churn_ops[3]++;
       return;
     end
-    index = $urandom_range(RouteAddresses - 1, RouteStatic);
-    addr = RouteBase + 32'(index);
+    index = $urandom_range(ROUTE_ADDRESSES - 1, ROUTE_STATIC);
+    addr = ROUTE_BASE + 32'(index);
     r.port = PORT_W'(route_port(index));
     r.queue = QUEUE_W'($urandom_range(TM_QUEUES - 1, 0));
     if (!routes.exists(addr)) begin
@@ -1014,20 +1014,20 @@ module pzl_sys_test
       routes.delete(addr);
       churn_ops[1]++;
     end else begin
-      ad_prog(prog, IngressExactStage, RouteAdBase + index, route_ad(r));
+      ad_prog(prog, INGRESS_EXACT_STAGE, ROUTE_AD_BASE + index, route_ad(r));
       routes[addr] = r;
       churn_ops[2]++;
     end
-    issue(Ingress, prog);
+    issue(INGRESS_BLOCK, prog);
   endtask
 
   task automatic churn(input int unsigned packets);
     /*verilator no_inline_task*/
-    longint next = ChurnEvery;
+    longint next = CHURN_EVERY;
     while (sent < longint'(packets)) begin
       if (sent >= next) begin
         churn_once();
-        next = sent + ChurnEvery;
+        next = sent + CHURN_EVERY;
       end else begin
         @(posedge tb.clk);
       end
@@ -1042,25 +1042,25 @@ module pzl_sys_test
     prog_t prog_egress;
     tb.block_reset(8);
     fork
-      rd_expect(Ingress, GLOBAL_BASE + 20'(REG_ID), ID_VALUE, "ID");
-      rd_expect(Egress, GLOBAL_BASE + 20'(REG_ID), ID_EGRESS_VALUE, "ID");
+      rd_expect(INGRESS_BLOCK, GLOBAL_BASE + 20'(REG_ID), ID_VALUE, "ID");
+      rd_expect(EGRESS_BLOCK, GLOBAL_BASE + 20'(REG_ID), ID_EGRESS_VALUE, "ID");
     join
     ingress_prog(prog_ingress);
     egress_prog(prog_egress);
     fork
       begin
-        run_program(Ingress, prog_ingress);
-        wait_status(Ingress, STATUS_INIT_DONE_BIT, "init_done");
-        wait_cmd_idle(Ingress);
-        wait_status(Ingress, STATUS_IDLE_BIT, "idle");
-        wr(Ingress, GLOBAL_BASE + 20'(REG_CTRL), 32'(1) << CTRL_ENABLE_BIT);
+        run_program(INGRESS_BLOCK, prog_ingress);
+        wait_status(INGRESS_BLOCK, STATUS_INIT_DONE_BIT, "init_done");
+        wait_cmd_idle(INGRESS_BLOCK);
+        wait_status(INGRESS_BLOCK, STATUS_IDLE_BIT, "idle");
+        wr(INGRESS_BLOCK, GLOBAL_BASE + 20'(REG_CTRL), 32'(1) << CTRL_ENABLE_BIT);
       end
       begin
-        run_program(Egress, prog_egress);
-        wait_status(Egress, STATUS_INIT_DONE_BIT, "init_done");
-        wait_cmd_idle(Egress);
-        wait_status(Egress, STATUS_IDLE_BIT, "idle");
-        wr(Egress, GLOBAL_BASE + 20'(REG_CTRL), 32'(1) << CTRL_ENABLE_BIT);
+        run_program(EGRESS_BLOCK, prog_egress);
+        wait_status(EGRESS_BLOCK, STATUS_INIT_DONE_BIT, "init_done");
+        wait_cmd_idle(EGRESS_BLOCK);
+        wait_status(EGRESS_BLOCK, STATUS_IDLE_BIT, "idle");
+        wr(EGRESS_BLOCK, GLOBAL_BASE + 20'(REG_CTRL), 32'(1) << CTRL_ENABLE_BIT);
       end
     join
     $display("test: both blocks programmed and enabled at clock %0d", tb.cycle);
@@ -1093,7 +1093,7 @@ module pzl_sys_test
     digest_rec_t seen_q          [$];
     digest_rec_t expected_q      [$];
     int unsigned bad_records = 0;
-    if (block == Ingress) begin
+    if (block == INGRESS_BLOCK) begin
       seen_q = tb.u_sink_ingress.rec_q;
       expected_q = tb.u_sb_ingress.dig_q;
     end else begin
@@ -1102,7 +1102,7 @@ module pzl_sys_test
     end
     expect_that(
         seen_q.size() == expected_q.size(), $sformatf(
-        "%s: %0d digest records, model %0d", BlockNames[block], seen_q.size(), expected_q.size()));
+        "%s: %0d digest records, model %0d", BLOCK_NAMES[block], seen_q.size(), expected_q.size()));
     if (tb.u_sb_ingress.selftest && expected_q.size() != 0) expected_q[0].bytes[0] ^= 8'h01;
     for (int i = 0; i < seen_q.size() && i < expected_q.size(); i++) begin
       digests_compared++;
@@ -1115,12 +1115,12 @@ module pzl_sys_test
           text = {text, " /"};
           for (int b = 0; b < expected_q[i].bytes.size(); b++)
           text = {text, $sformatf(" %02h", expected_q[i].bytes[b])};
-          $display("test: %s digest %0d (seen / model):%s", BlockNames[block], i, text);
+          $display("test: %s digest %0d (seen / model):%s", BLOCK_NAMES[block], i, text);
         end
       end
     end
     expect_that(bad_records == 0, $sformatf(
-                "%s: %0d digest records differ from the model", BlockNames[block], bad_records));
+                "%s: %0d digest records differ from the model", BLOCK_NAMES[block], bad_records));
   endfunction
 
   task automatic check_block_registers(input int unsigned block);
@@ -1130,21 +1130,21 @@ module pzl_sys_test
     longint             outs;
     longint             outstanding;
     int unsigned        bad_sent;
-    ins = (block == Ingress) ? tb.u_sb_ingress.pkts_in : tb.u_sb_egress.pkts_in;
-    outs = (block == Ingress) ? tb.u_sb_ingress.pkts_out : tb.u_sb_egress.pkts_out;
-    outstanding = (block == Ingress) ? tb.u_tm.granted - tb.u_tm.received :
+    ins = (block == INGRESS_BLOCK) ? tb.u_sb_ingress.pkts_in : tb.u_sb_egress.pkts_in;
+    outs = (block == INGRESS_BLOCK) ? tb.u_sb_ingress.pkts_out : tb.u_sb_egress.pkts_out;
+    outstanding = (block == INGRESS_BLOCK) ? tb.u_tm.granted - tb.u_tm.received :
         tb.u_tm.tx_granted - tb.u_tm.tx_received;
     rd_expect(block, GLOBAL_BASE + 20'(REG_PKT_IN), 32'(ins), "PKT_IN");
     rd_expect(block, GLOBAL_BASE + 20'(REG_PKT_OUT), 32'(outs), "PKT_OUT");
     rd(block, GLOBAL_BASE + 20'(REG_CREDITS), value);
     expect_that(longint'(value) == outstanding, $sformatf(
-                "%s: CREDITS %0d, %0d outstanding", BlockNames[block], value, outstanding));
-    bad_sent = (block == Ingress) ? planned_bad[0] + planned_bad[1] + planned_bad[2] : 0;
+                "%s: CREDITS %0d, %0d outstanding", BLOCK_NAMES[block], value, outstanding));
+    bad_sent = (block == INGRESS_BLOCK) ? planned_bad[0] + planned_bad[1] + planned_bad[2] : 0;
     rd_expect(block, GLOBAL_BASE + 20'(REG_ERR_STATUS),
               (bad_sent != 0) ? 32'(1) << ERR_BAD_HDR_BIT : 32'h0, "ERR_STATUS");
     rd_expect(block, GLOBAL_BASE + 20'(REG_BAD_HDR), 32'(bad_sent), "BAD_HDR");
-    rd_expect(block, GLOBAL_BASE + 20'(REG_ID), (block == Ingress) ? ID_VALUE : ID_EGRESS_VALUE,
-              "ID");
+    rd_expect(block, GLOBAL_BASE + 20'(REG_ID),
+              (block == INGRESS_BLOCK) ? ID_VALUE : ID_EGRESS_VALUE, "ID");
   endtask
 
   task automatic test_system();
@@ -1166,8 +1166,8 @@ module pzl_sys_test
     tm_tables();
 
     start_blocks();
-    for (int i = RouteStatic; i < RouteAddresses; i++) churned[RouteBase+32'(i)] = 1'b1;
-    churned[BlockedBase+32'(BlockedCount)] = 1'b1;
+    for (int i = ROUTE_STATIC; i < ROUTE_ADDRESSES; i++) churned[ROUTE_BASE+32'(i)] = 1'b1;
+    churned[BLOCKED_BASE+32'(BLOCKED_COUNT)] = 1'b1;
     traffic_start = tb.cycle;
     fork
       for (int unsigned i = 0; i < packets; i++) begin
@@ -1181,13 +1181,13 @@ module pzl_sys_test
     drain(200000 + 200 * longint'(packets));
     $display("test: traffic took %0d clocks", tb.cycle - traffic_start);
 
-    check_block_registers(Ingress);
-    check_block_registers(Egress);
-    compare_digests(Ingress);
-    compare_digests(Egress);
+    check_block_registers(INGRESS_BLOCK);
+    check_block_registers(EGRESS_BLOCK);
+    compare_digests(INGRESS_BLOCK);
+    compare_digests(EGRESS_BLOCK);
     compare_arrays();
-    read_touched(Ingress);
-    read_touched(Egress);
+    read_touched(INGRESS_BLOCK);
+    read_touched(EGRESS_BLOCK);
 
     // what the run covered
     expect_that(tb.u_sb_ingress.compared == longint'(packets), $sformatf(
