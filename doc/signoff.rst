@@ -951,9 +951,9 @@ Checks that are partial
      - The stateful ALU outputs and meter colours of the egress are checked
        only against the reference model. The second monitor, which uses no
        model, checks the intrinsic bytes, the meter time, ``drop``, the copy
-       handling and the metadata fields. The targets are measured in deep
-       mode, so the egress latency in shallow mode (136) is not measured. In
-       the mixed phase the transmit side never runs out of credits.
+       handling and the metadata fields. The throughput target is measured in
+       deep mode only. In the mixed phase the transmit side never runs out of
+       credits.
    * - ``top_system``
      - The test loads a ternary and an exact table in each block and changes
        table entries under traffic, about one change in 15 packets and six or
@@ -1082,14 +1082,9 @@ Testbench
 Naming
 ------
 
-- The pipeline core takes the direction and the ``ID`` of the control unit as
-  two parameters, which the two tops set in agreement. Nothing checks that
-  they agree.
-- The kind of copy from the TM travels as a bare two-bit field in
-  ``tm_deq_t`` and at the egress header port, not as the enumeration of the
-  package.
-- In the admission unit a few ``_W`` names (``TS_LO_W`` and others) give the
-  index of a container among the 32-bit containers, not a width.
+- ``USER_META_FIRST_W`` of the PHV package and ``MTIME_LO_W`` of the stage's
+  action unit give the index of a container among the 32-bit containers, not
+  a width.
 
 Specified behaviour that a user may not expect
 ==============================================

@@ -6,9 +6,9 @@ module pzl_test
   import pzl_tb_pkg::*;
 ();
 
-  localparam int unsigned LatShallow = 136;
-  localparam int unsigned LatDeep = 156;
-  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam int unsigned LATENCY_SHALLOW = 136;
+  localparam int unsigned LATENCY_DEEP = 156;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   string       test_name;
   int unsigned seed = 1;
@@ -166,7 +166,7 @@ module pzl_test
     int unsigned packets = length_arg("packets", 3000);
     start(256, 70, 40, 30, 60);
     u_prog.load_l2l3(1'b0, 16384, 4);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     send_n(packets);
     // a slow digest sink for a while, so that the record FIFO fills
     wait (tb.u_src.accepted >= packets / 3);
@@ -185,7 +185,7 @@ module pzl_test
     int unsigned packets = length_arg("packets", 2000);
     start(256, 100, 4, 0, 100);
     u_prog.load_l2l3(1'b1);
-    tb.u_sb.new_program(LatDeep);
+    tb.u_sb.new_program(LATENCY_DEEP);
     for (int i = 0; i < packets; i++) begin
       pkt_desc_t d;
       d = u_prog.base_desc();
@@ -203,7 +203,7 @@ module pzl_test
     /*verilator no_inline_task*/
     start();
     u_prog.load_l2l3(1'b0);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     for (int bc = 1; bc <= 60; bc++) begin
       for (int v = 0; v < 3; v++) begin
         pkt_desc_t d;
@@ -227,7 +227,7 @@ module pzl_test
     /*verilator no_inline_task*/
     start(256, 100, 4, 10, 100);
     u_prog.load_l2l3(1'b0);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     for (int i = 0; i < 600; i++) begin
       pkt_desc_t d;
       hdr_in_t   h;
@@ -254,7 +254,7 @@ module pzl_test
     logic [31:0] value;
     start(256, 100, 4, 20, 100);
     u_prog.load_l2l3(1'b0);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     tb.u_drv.wr(GLOBAL_BASE + 20'(REG_IRQ_EN), 32'h3F);
     tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_ERR_STATUS), 32'h0);
     expect_that(tb.irq == 1'b0, "o_irq before any error");
@@ -295,7 +295,7 @@ module pzl_test
     longint accepted_before;
     start(256, 100, 4, 0, 100, 1'b0);
     u_prog.load_l2l3(1'b0);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     tb.u_drv.rd_expect(GLOBAL_BASE + 20'(REG_CREDITS), 32'd0);
     expect_that(tb.hdr_ready == 1'b0, "o_hdr_ready high with no credit");
 
@@ -335,13 +335,13 @@ module pzl_test
     start(256, 90, 20, 10, 100);
     // four rows per way in stage 1, so that inserts collide and keys move
     u_prog.load_l2l3(1'b0, 65536, 16, 11'h003, 8);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     tb.u_axil.max_delay = 2;
     tb.u_axil.ready_pct = 80;
     fork
       send_n(4000);
       begin
-        for (int i = 8; i < u_prog.NumIps; i++) begin
+        for (int i = 8; i < u_prog.NUM_IPS; i++) begin
           exact_entry_t e;
           bit           placed;
           e = '0;
@@ -381,7 +381,7 @@ module pzl_test
     vliw_slot_t slots[NUM_CONT];
     start(256, 100, 4, 50, 100);
     u_prog.load_l2l3(1'b0);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     tb.u_axil.max_delay = 3;
     tb.u_axil.ready_pct = 60;
     fork
@@ -444,13 +444,13 @@ module pzl_test
         tb.u_drv.rd_model(DIGEST_BASE + 20'(GREG_BURST));
 
         // refused accesses
-        tb.u_drv.rd_expect(GLOBAL_BASE + 20'h080, 32'h0, RespSlverr);
-        tb.u_drv.rd_expect(20'h30000 - 20'h800, 32'h0, RespSlverr);
-        tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_ID), 32'h1, 4'hF, RespSlverr);
-        tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_IRQ_EN), 32'h3F, 4'h3, RespSlverr);
+        tb.u_drv.rd_expect(GLOBAL_BASE + 20'h080, 32'h0, RESP_SLVERR);
+        tb.u_drv.rd_expect(20'h30000 - 20'h800, 32'h0, RESP_SLVERR);
+        tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_ID), 32'h1, 4'hF, RESP_SLVERR);
+        tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_IRQ_EN), 32'h3F, 4'h3, RESP_SLVERR);
         tb.u_drv.rd_model(GLOBAL_BASE + 20'(REG_IRQ_EN));
-        tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CMD), 32'h0000_0036, 4'hF, RespSlverr);
-        tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CMD), 32'h0000_0F01, 4'hF, RespSlverr);
+        tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CMD), 32'h0000_0036, 4'hF, RESP_SLVERR);
+        tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CMD), 32'h0000_0F01, 4'hF, RESP_SLVERR);
         begin
           logic [31:0] status;
           tb.u_drv.rd(GLOBAL_BASE + 20'(REG_ERR_STATUS), status);
@@ -458,7 +458,7 @@ module pzl_test
                       "ERR_STATUS %02h after bad and unclaimed commands", status));
         end
         // deep mode while traffic runs is refused
-        tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CTRL), 32'h3, 4'hF, RespSlverr);
+        tb.u_drv.wr_expect(GLOBAL_BASE + 20'(REG_CTRL), 32'h3, 4'hF, RESP_SLVERR);
         tb.u_drv.rd_model(GLOBAL_BASE + 20'(REG_CTRL));
       end
     join
@@ -474,7 +474,7 @@ module pzl_test
     logic [ 1:0] rresp;
     start(256, 80, 30, 0, 70);
     u_prog.load_l2l3(1'b0);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     send_n(2000);
     wait (tb.u_src.accepted >= 700);
     tb.u_drv.flip(12'h0F0, 1'b0);
@@ -507,7 +507,7 @@ module pzl_test
     // the same program again, and the rest of the traffic
     tb.u_sink.ready_pct = 70;
     u_prog.load_l2l3(1'b0);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     send_n(500);
     drain();
     check_counters();
@@ -520,7 +520,7 @@ module pzl_test
     /*verilator no_inline_task*/
     start(256, 100, 10, 5, 100);
     u_prog.load_l2l3(1'b0);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     fork
       send_n(3000);
       begin
@@ -551,7 +551,7 @@ module pzl_test
     longint out_gaps;
     start(512, 100, 16, 0, 100);
     u_prog.load_l2l3(1'b0);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     send_n(20000, 1);
     tb.u_src.clear_stats();
     tb.u_tm.clear_stats();
@@ -578,7 +578,7 @@ module pzl_test
     /*verilator no_inline_task*/
     start(256, 100, 4, 0, 100);
     u_prog.load_l2l3(1'b1);
-    tb.u_sb.new_program(LatDeep);
+    tb.u_sb.new_program(LATENCY_DEEP);
     for (int i = 0; i < 1500; i++) begin
       pkt_desc_t d;
       d = u_prog.base_desc();
@@ -638,7 +638,7 @@ module pzl_test
     tb.u_drv.wait_cmd_idle();
     tb.u_drv.wait_idle();
     tb.u_drv.set_ctrl(1'b1, 1'b0, 4'd0);
-    tb.u_sb.new_program(LatShallow);
+    tb.u_sb.new_program(LATENCY_SHALLOW);
     files = '{
         "bad_headers",
         "ipv4_options_udp",

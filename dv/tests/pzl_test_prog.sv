@@ -7,31 +7,31 @@ module pzl_test_prog
 ();
 
   // parse states
-  localparam bit [7:0] StEth = 8'd0;
-  localparam bit [7:0] StIpv4 = 8'd1;
-  localparam bit [7:0] StUdp = 8'd2;
-  localparam bit [7:0] StVlan = 8'd3;
+  localparam bit [7:0] TEST_ST_ETH = 8'd0;
+  localparam bit [7:0] TEST_ST_IPV4 = 8'd1;
+  localparam bit [7:0] TEST_ST_UDP = 8'd2;
+  localparam bit [7:0] TEST_ST_VLAN = 8'd3;
 
   // containers of the parsed fields
-  localparam int unsigned CEthType = H_BASE + 6;
-  localparam int unsigned CVlanTci = H_BASE + 12;
-  localparam int unsigned CTtl = B_BASE + 0;
-  localparam int unsigned CProto = B_BASE + 1;
-  localparam int unsigned CIpCsum = H_BASE + 7;
-  localparam int unsigned CSrcIp = W_BASE + 2;
-  localparam int unsigned CDstIp = W_BASE + 3;
-  localparam int unsigned CSport = H_BASE + 8;
-  localparam int unsigned CDport = H_BASE + 9;
-  localparam int unsigned CUdpLen = H_BASE + 10;
-  localparam int unsigned CUdpCsum = H_BASE + 11;
+  localparam int unsigned TEST_C_ETH_TYPE = H_BASE + 6;
+  localparam int unsigned TEST_C_VLAN_TCI = H_BASE + 12;
+  localparam int unsigned TEST_C_TTL = B_BASE + 0;
+  localparam int unsigned TEST_C_PROTO = B_BASE + 1;
+  localparam int unsigned TEST_C_IP_CSUM = H_BASE + 7;
+  localparam int unsigned TEST_C_SRC_IP = W_BASE + 2;
+  localparam int unsigned TEST_C_DST_IP = W_BASE + 3;
+  localparam int unsigned TEST_C_SPORT = H_BASE + 8;
+  localparam int unsigned TEST_C_DPORT = H_BASE + 9;
+  localparam int unsigned TEST_C_UDP_LEN = H_BASE + 10;
+  localparam int unsigned TEST_C_UDP_CSUM = H_BASE + 11;
 
-  localparam int unsigned NumMacs = 24;
-  localparam int unsigned NumIps = 48;
-  localparam int unsigned NumPorts = 12;
+  localparam int unsigned NUM_MACS = 24;
+  localparam int unsigned NUM_IPS = 48;
+  localparam int unsigned NUM_PORTS = 12;
 
-  bit [47:0] macs                           [   NumMacs];
-  bit [31:0] ips                            [    NumIps];
-  bit [15:0] sports                         [  NumPorts];
+  bit [47:0] macs                           [  NUM_MACS];
+  bit [31:0] ips                            [   NUM_IPS];
+  bit [15:0] sports                         [ NUM_PORTS];
   bit [15:0] dports                         [         4];
   bit [47:0] timestamp = 48'h0000_1000_0000;
   bit [31:0] seeds                          [NUM_STAGES] [2];
@@ -50,9 +50,9 @@ module pzl_test_prog
   endfunction
 
   function automatic void make_keys();
-    for (int i = 0; i < NumMacs; i++) macs[i] = {16'h0200, 32'($urandom)};
-    for (int i = 0; i < NumIps; i++) ips[i] = {8'd10, 24'($urandom)};
-    for (int i = 0; i < NumPorts; i++) sports[i] = 16'(1024 + 97 * i);
+    for (int i = 0; i < NUM_MACS; i++) macs[i] = {16'h0200, 32'($urandom)};
+    for (int i = 0; i < NUM_IPS; i++) ips[i] = {8'd10, 24'($urandom)};
+    for (int i = 0; i < NUM_PORTS; i++) sports[i] = 16'(1024 + 97 * i);
     dports = '{16'd53, 16'd4789, 16'd443, 16'd8080};
   endfunction
 
@@ -85,17 +85,17 @@ module pzl_test_prog
 
   function automatic void eth_extracts(ref parser_entry_t e, input bit with_type);
     for (int i = 0; i < 6; i++) e.extract[i] = ext(H_BASE + i, 2 * i);
-    if (with_type) e.extract[6] = ext(CEthType, 12);
+    if (with_type) e.extract[6] = ext(TEST_C_ETH_TYPE, 12);
   endfunction
 
   function automatic void ipv4_extracts(ref parser_entry_t e);
     e.extract[0] = ext(W_BASE + 0, 0);
     e.extract[1] = ext(W_BASE + 1, 4);
-    e.extract[2] = ext(CTtl, 8);
-    e.extract[3] = ext(CProto, 9);
-    e.extract[4] = ext(CIpCsum, 10);
-    e.extract[5] = ext(CSrcIp, 12);
-    e.extract[6] = ext(CDstIp, 16);
+    e.extract[2] = ext(TEST_C_TTL, 8);
+    e.extract[3] = ext(TEST_C_PROTO, 9);
+    e.extract[4] = ext(TEST_C_IP_CSUM, 10);
+    e.extract[5] = ext(TEST_C_SRC_IP, 12);
+    e.extract[6] = ext(TEST_C_DST_IP, 16);
   endfunction
 
   task automatic load_parser();
@@ -103,42 +103,42 @@ module pzl_test_prog
     parser_entry_t e;
 
     // ethernet
-    e = pentry(StEth, 32'h8100_0000, 32'hFFFF_0000, StVlan, 12, 0, 1'b0);
+    e = pentry(TEST_ST_ETH, 32'h8100_0000, 32'hFFFF_0000, TEST_ST_VLAN, 12, 0, 1'b0);
     eth_extracts(e, 1'b0);
     tb.u_drv.parser_write(0, e);
-    e = pentry(StEth, 32'h0800_0000, 32'hFFFF_0000, StIpv4, 14, 8, 1'b0);
+    e = pentry(TEST_ST_ETH, 32'h0800_0000, 32'hFFFF_0000, TEST_ST_IPV4, 14, 8, 1'b0);
     eth_extracts(e, 1'b1);
     tb.u_drv.parser_write(1, e);
-    e = pentry(StEth, 32'h88CC_0000, 32'hFFFF_0000, StEth, 14, 0, 1'b1);
+    e = pentry(TEST_ST_ETH, 32'h88CC_0000, 32'hFFFF_0000, TEST_ST_ETH, 14, 0, 1'b1);
     eth_extracts(e, 1'b1);
     tb.u_drv.parser_write(2, e);
 
     // vlan stack
-    e = pentry(StVlan, 32'h8100_0000, 32'hFFFF_0000, StVlan, 4, 0, 1'b0);
-    e.extract[0] = ext(CVlanTci, 2);
+    e = pentry(TEST_ST_VLAN, 32'h8100_0000, 32'hFFFF_0000, TEST_ST_VLAN, 4, 0, 1'b0);
+    e.extract[0] = ext(TEST_C_VLAN_TCI, 2);
     tb.u_drv.parser_write(3, e);
-    e = pentry(StVlan, 32'h0800_0000, 32'hFFFF_0000, StIpv4, 2, 8, 1'b0);
-    e.extract[0] = ext(CEthType, 0);
+    e = pentry(TEST_ST_VLAN, 32'h0800_0000, 32'hFFFF_0000, TEST_ST_IPV4, 2, 8, 1'b0);
+    e.extract[0] = ext(TEST_C_ETH_TYPE, 0);
     tb.u_drv.parser_write(4, e);
-    e = pentry(StVlan, 32'h0, 32'h0, StEth, 2, 0, 1'b1);
-    e.extract[0] = ext(CEthType, 0);
+    e = pentry(TEST_ST_VLAN, 32'h0, 32'h0, TEST_ST_ETH, 2, 0, 1'b1);
+    e.extract[0] = ext(TEST_C_ETH_TYPE, 0);
     tb.u_drv.parser_write(5, e);
 
     // ipv4, then udp when the protocol byte says so
-    e = pentry(StIpv4, 32'h0011_0000, 32'h00FF_0000, StUdp, 20, 0, 1'b0);
+    e = pentry(TEST_ST_IPV4, 32'h0011_0000, 32'h00FF_0000, TEST_ST_UDP, 20, 0, 1'b0);
     ipv4_extracts(e);
     tb.u_drv.parser_write(6, e);
-    e = pentry(StIpv4, 32'h0, 32'h0, StEth, 20, 0, 1'b1);
+    e = pentry(TEST_ST_IPV4, 32'h0, 32'h0, TEST_ST_ETH, 20, 0, 1'b1);
     ipv4_extracts(e);
     tb.u_drv.parser_write(7, e);
-    e = pentry(StUdp, 32'h0, 32'h0, StEth, 8, 0, 1'b1);
-    e.extract[0] = ext(CSport, 0);
-    e.extract[1] = ext(CDport, 2);
-    e.extract[2] = ext(CUdpLen, 4);
-    e.extract[3] = ext(CUdpCsum, 6);
+    e = pentry(TEST_ST_UDP, 32'h0, 32'h0, TEST_ST_ETH, 8, 0, 1'b1);
+    e.extract[0] = ext(TEST_C_SPORT, 0);
+    e.extract[1] = ext(TEST_C_DPORT, 2);
+    e.extract[2] = ext(TEST_C_UDP_LEN, 4);
+    e.extract[3] = ext(TEST_C_UDP_CSUM, 6);
     tb.u_drv.parser_write(8, e);
 
-    tb.u_drv.wr(PARSER_BASE + 20'(PREG_CFG), {16'd0, 8'd12, StEth});
+    tb.u_drv.wr(PARSER_BASE + 20'(PREG_CFG), {16'd0, 8'd12, TEST_ST_ETH});
   endtask
 
   // common registers of a stage, written to its shadow bank
@@ -226,11 +226,16 @@ module pzl_test_prog
 
     // stage 1, exact on the destination address
     stage_common(1, MATCH_EXACT, 4, 2, 0, 2, 2, row_mask_s1);
-    key_select(
-        1, '{phv_byte(CDstIp, 0), phv_byte(CDstIp, 1), phv_byte(CDstIp, 2), phv_byte(CDstIp, 3)});
+    key_select(1,
+               '{
+                   phv_byte(TEST_C_DST_IP, 0),
+                   phv_byte(TEST_C_DST_IP, 1),
+                   phv_byte(TEST_C_DST_IP, 2),
+                   phv_byte(TEST_C_DST_IP, 3)
+               });
     clear_slots(slots);
     slots[C_EGRESS_PORT] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd0);
-    slots[CTtl] = vslot(VOP_SUB, BSRC_IMM, 16'd1, 7'd0);
+    slots[TEST_C_TTL] = vslot(VOP_SUB, BSRC_IMM, 16'd1, 7'd0);
     slots[C_DIGEST_TYPE] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd8);
     slots[W_BASE+49] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd3);
     instr_later(1, 1, slots);
@@ -241,7 +246,8 @@ module pzl_test_prog
 
     // stage 2, exact on destination port and protocol
     stage_common(2, MATCH_EXACT, 3, 0, 0, 3, 3, 11'h7FF);
-    key_select(2, '{phv_byte(CDport, 0), phv_byte(CDport, 1), phv_byte(CProto, 0)});
+    key_select(2,
+               '{phv_byte(TEST_C_DPORT, 0), phv_byte(TEST_C_DPORT, 1), phv_byte(TEST_C_PROTO, 0)});
     clear_slots(slots);
     slots[W_BASE+50] = vslot(VOP_XOR, BSRC_ACTION_DATA, 0, 7'd2, 5'd0);
     slots[C_MIRROR]  = vslot(VOP_SET, BSRC_IMM, 16'h0077);
@@ -285,18 +291,18 @@ module pzl_test_prog
     stage_common(9, MATCH_KEYLESS, 0, 10, 0, 10, 10, 11'h7FF);
     clear_slots(slots);
     slots[W_BASE+54] = vslot(VOP_NOT, BSRC_ZERO, 0, 7'd54);
-    slots[CVlanTci]  = vslot(VOP_INVALID);
+    slots[TEST_C_VLAN_TCI] = vslot(VOP_INVALID);
     instr_later(9, 10, slots);
 
     stage_common(10, MATCH_KEYLESS, 0, 11, 0, 11, 11, 11'h7FF);
     clear_slots(slots);
-    slots[W_BASE+55] = vslot(VOP_AND, BSRC_IMM, 16'hF0F0, 7'd55);
-    slots[CTtl] = vslot(VOP_OR, BSRC_IMM, 16'h0080, 7'd0);
+    slots[W_BASE+55]  = vslot(VOP_AND, BSRC_IMM, 16'hF0F0, 7'd55);
+    slots[TEST_C_TTL] = vslot(VOP_OR, BSRC_IMM, 16'h0080, 7'd0);
     instr_later(10, 11, slots);
 
     // stage 11, exact on the source port
     stage_common(11, MATCH_EXACT, 2, 13, 0, TABLE_END, TABLE_END, 11'h7FF);
-    key_select(11, '{phv_byte(CSport, 0), phv_byte(CSport, 1)});
+    key_select(11, '{phv_byte(TEST_C_SPORT, 0), phv_byte(TEST_C_SPORT, 1)});
     clear_slots(slots);
     slots[C_EGRESS_PORT] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd0);
     slots[C_MCAST] = vslot(VOP_XOR, BSRC_ACTION_DATA, 0, 7'd86, 5'd1);
@@ -310,26 +316,26 @@ module pzl_test_prog
   task automatic load_action_data();
     /*verilator no_inline_task*/
     tb.u_drv.ad_write(4, 7, {160'd0, 32'hFFFF_0000, 64'd0});
-    for (int i = 0; i < NumMacs; i++) begin
+    for (int i = 0; i < NUM_MACS; i++) begin
       tb.u_drv.ad_write(0, 16 + i, {192'd0, 32'hA000_0000 | 32'(i), 32'(i + 1)});
     end
-    for (int i = 0; i < NumIps; i++) begin
+    for (int i = 0; i < NUM_IPS; i++) begin
       tb.u_drv.ad_write(1, 100 + i, {
                         128'd0, 32'(i) * 32'h0101_0101, 24'd0, 8'(i % 3), 64'(16'h40 + 16'(i))});
     end
     for (int i = 0; i < 4; i++) begin
       tb.u_drv.ad_write(2, 200 + i, {224'd0, 32'h5A5A_0000 | 32'(i)});
     end
-    for (int i = 0; i < NumPorts; i++) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
       tb.u_drv.ad_write(11, 300 + i, {224'd0, 16'hC000 | 16'(i), 16'h0100 + 16'(i)});
     end
   endtask
 
-  task automatic insert_entries(input int unsigned num_ips = NumIps);
+  task automatic insert_entries(input int unsigned num_ips = NUM_IPS);
     /*verilator no_inline_task*/
     exact_entry_t e;
     bit placed;
-    for (int i = 0; i < NumMacs; i++) begin
+    for (int i = 0; i < NUM_MACS; i++) begin
       e = '0;
       e.key = mac_key(macs[i]);
       e.action = 5'd1;
@@ -355,7 +361,7 @@ module pzl_test_prog
       tb.u_drv.exact_insert(2, e, placed);
       tb.u_drv.check(placed, "stage 2 entry not placed");
     end
-    for (int i = 0; i < NumPorts; i++) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
       e = '0;
       e.key = EXACT_KEY_W'(sports[i]);
       e.action = 5'd12;
@@ -375,19 +381,19 @@ module pzl_test_prog
         H_BASE + 3,
         H_BASE + 4,
         H_BASE + 5,
-        CVlanTci,
-        CEthType,
+        TEST_C_VLAN_TCI,
+        TEST_C_ETH_TYPE,
         W_BASE + 0,
         W_BASE + 1,
-        CTtl,
-        CProto,
-        CIpCsum,
-        CSrcIp,
-        CDstIp,
-        CSport,
-        CDport,
-        CUdpLen,
-        CUdpCsum,
+        TEST_C_TTL,
+        TEST_C_PROTO,
+        TEST_C_IP_CSUM,
+        TEST_C_SRC_IP,
+        TEST_C_DST_IP,
+        TEST_C_SPORT,
+        TEST_C_DPORT,
+        TEST_C_UDP_LEN,
+        TEST_C_UDP_CSUM,
         W_BASE + 50,
         W_BASE + 51
     };
@@ -401,8 +407,8 @@ module pzl_test_prog
     /*verilator no_inline_task*/
     int unsigned list0[$];
     int unsigned list1[$];
-    list0 = '{CDstIp, CDport, CProto};
-    list1 = '{CSrcIp, W_BASE + 48, C_EGRESS_PORT};
+    list0 = '{TEST_C_DST_IP, TEST_C_DPORT, TEST_C_PROTO};
+    list1 = '{TEST_C_SRC_IP, W_BASE + 48, C_EGRESS_PORT};
     foreach (list0[i])
       tb.u_drv.wr(DIGEST_BASE + 20'(GREG_FIELD) + 20'(4 * i), {1'b1, 23'd0, 8'(list0[i])});
     foreach (list1[i]) begin
@@ -415,7 +421,7 @@ module pzl_test_prog
   // the whole L2/L3 program, all 12 stages executing, then enable
   task automatic load_l2l3(input bit deep, input int unsigned rate = 65536,
                            input int unsigned burst = 16, input int unsigned row_mask_s1 = 11'h7FF,
-                           input int unsigned num_ips = NumIps);
+                           input int unsigned num_ips = NUM_IPS);
     /*verilator no_inline_task*/
     // Commands are held until initialization is done, so every register write goes
     // first and overlaps the initialization, and the table writes follow.
@@ -437,7 +443,7 @@ module pzl_test_prog
   function automatic pkt_desc_t base_desc();
     pkt_desc_t d;
     d.dst_mac = ($urandom_range(99, 0) < 80) ?
-        macs[$urandom_range(NumMacs-1, 0)] : {16'h0200, 32'($urandom)};
+        macs[$urandom_range(NUM_MACS-1, 0)] : {16'h0200, 32'($urandom)};
     d.src_mac = {16'h0600, 32'($urandom)};
     d.vlans = 0;
     d.ethertype = 16'h0800;
@@ -445,8 +451,8 @@ module pzl_test_prog
     d.ttl = 8'($urandom_range(255, 1));
     d.proto = ($urandom_range(99, 0) < 85) ? 8'd17 : 8'd6;
     d.src_ip = $urandom;
-    d.dst_ip = ($urandom_range(99, 0) < 75) ? ips[$urandom_range(NumIps-1, 0)] : $urandom;
-    d.sport = ($urandom_range(99, 0) < 50) ? sports[$urandom_range(NumPorts-1, 0)] : 16'($urandom);
+    d.dst_ip = ($urandom_range(99, 0) < 75) ? ips[$urandom_range(NUM_IPS-1, 0)] : $urandom;
+    d.sport = ($urandom_range(99, 0) < 50) ? sports[$urandom_range(NUM_PORTS-1, 0)] : 16'($urandom);
     d.dport = ($urandom_range(99, 0) < 60) ? dports[$urandom_range(3, 0)] : 16'($urandom);
     d.pkt_len = $urandom_range(1518, 64);
     return d;

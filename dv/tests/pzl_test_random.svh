@@ -1,18 +1,18 @@
 typedef pzl_programs_pkg::prog_t rp_prog_t;
 
-localparam int unsigned RpMaxTypes = 7;
-localparam int unsigned RpMaxFields = 6;
-localparam int unsigned RpMaxSuccs = 3;
-localparam int unsigned RpFlows = 24;
-localparam int unsigned RpActions = 5;
-localparam int unsigned RpAdRows = 8;
-localparam int unsigned RpResPool = 4;
-localparam int unsigned RpPhases = 2;
-localparam int unsigned RpBacklog = 48;
-localparam int unsigned RpDraws = 16;
-localparam int unsigned RpGoalPct = 10;
-localparam int unsigned RpGoals = 13;
-localparam string RpMustCover[RpGoals] = '{
+localparam int unsigned RP_MAX_TYPES = 7;
+localparam int unsigned RP_MAX_FIELDS = 6;
+localparam int unsigned RP_MAX_SUCCS = 3;
+localparam int unsigned RP_FLOWS = 24;
+localparam int unsigned RP_ACTIONS = 5;
+localparam int unsigned RP_AD_ROWS = 8;
+localparam int unsigned RP_RES_POOL = 4;
+localparam int unsigned RP_PHASES = 2;
+localparam int unsigned RP_BACKLOG = 48;
+localparam int unsigned RP_DRAWS = 16;
+localparam int unsigned RP_GOAL_PCT = 10;
+localparam int unsigned RP_GOALS = 13;
+localparam string RP_MUST_COVER[RP_GOALS] = '{
     "exact hit",
     "kind 2 exact hit",
     "kind 2 ternary hit",
@@ -35,10 +35,10 @@ typedef struct {
   int unsigned len;
   int unsigned type_off;
   int unsigned fields;
-  int unsigned field_cont[RpMaxFields];
-  int unsigned field_off[RpMaxFields];
+  int unsigned field_cont[RP_MAX_FIELDS];
+  int unsigned field_off[RP_MAX_FIELDS];
   int unsigned succs;
-  int unsigned succ[RpMaxSuccs];
+  int unsigned succ[RP_MAX_SUCCS];
   bit          catch_all;
 } rp_hdr_t;
 
@@ -73,30 +73,30 @@ typedef struct {
   salu_instr_t [NUM_SALU-1:0][SALU_INSTRS-1:0] salu;
 } rp_stage_t;
 
-rp_hdr_t               rp_hdr          [RpMaxTypes];
+rp_hdr_t               rp_hdr          [RP_MAX_TYPES];
 int unsigned           rp_types;
 bit            [ 15:0] rp_end_code;
-int unsigned           rp_parsed       [         $];
-int unsigned           rp_outputs      [         $];
-int unsigned           rp_meta_outs    [         $];
-int unsigned           rp_pindex       [         $];
-parser_entry_t         rp_pentry       [         $];
+int unsigned           rp_parsed       [           $];
+int unsigned           rp_outputs      [           $];
+int unsigned           rp_meta_outs    [           $];
+int unsigned           rp_pindex       [           $];
+parser_entry_t         rp_pentry       [           $];
 bit            [  7:0] rp_start_state;
 bit            [  7:0] rp_start_la;
 
 // the main and the variant program of a stage, and what each physical bank holds
-rp_stage_t             rp_cfg          [NUM_STAGES] [       2];
-bit                    rp_variant      [NUM_STAGES];
-rp_stage_t             rp_bank_cfg     [NUM_STAGES] [       2];
-bit                    rp_bank_prog    [NUM_STAGES] [       2];
-bit            [  1:0] rp_dep          [NUM_STAGES];
+rp_stage_t             rp_cfg          [  NUM_STAGES] [       2];
+bit                    rp_variant      [  NUM_STAGES];
+rp_stage_t             rp_bank_cfg     [  NUM_STAGES] [       2];
+bit                    rp_bank_prog    [  NUM_STAGES] [       2];
+bit            [  1:0] rp_dep          [  NUM_STAGES];
 bit                    rp_deep;
 int unsigned           rp_first;
-int unsigned           rp_ad_rows      [NUM_STAGES] [       $];
-int unsigned           rp_res          [NUM_STAGES] [       $];
-cell_width_e           rp_shape_w      [NUM_STAGES] [NUM_SALU] [2];
-bit                    rp_shape_p      [NUM_STAGES] [NUM_SALU] [2];
-rp_flow_t              rp_flows        [         $];
+int unsigned           rp_ad_rows      [  NUM_STAGES] [       $];
+int unsigned           rp_res          [  NUM_STAGES] [       $];
+cell_width_e           rp_shape_w      [  NUM_STAGES] [NUM_SALU] [2];
+bit                    rp_shape_p      [  NUM_STAGES] [NUM_SALU] [2];
+rp_flow_t              rp_flows        [           $];
 bit            [ 47:0] rp_now;
 
 pzl_model              rp_plan;
@@ -104,19 +104,19 @@ rp_prog_t              rp_pre;
 rp_prog_t              rp_main;
 rp_prog_t              rp_var;
 rp_prog_t              rp_tables;
-exact_entry_t          rp_exact_plan   [NUM_STAGES] [       $];
-exact_entry_t          rp_exact_reserve[NUM_STAGES] [       $];
-bit            [127:0] rp_resident     [NUM_STAGES] [       $];
-bit            [319:0] rp_tkeys        [NUM_STAGES] [       $];
-bit                    rp_tern_used    [NUM_STAGES] [int];
-bit                    rp_flip_back    [NUM_STAGES];
+exact_entry_t          rp_exact_plan   [  NUM_STAGES] [       $];
+exact_entry_t          rp_exact_reserve[  NUM_STAGES] [       $];
+bit            [127:0] rp_resident     [  NUM_STAGES] [       $];
+bit            [319:0] rp_tkeys        [  NUM_STAGES] [       $];
+bit                    rp_tern_used    [  NUM_STAGES] [int];
+bit                    rp_flip_back    [  NUM_STAGES];
 
 // goal tables, and the flows that reach each planned goal in the planning model
-bit                    rp_goal_stage   [NUM_STAGES];
+bit                    rp_goal_stage   [  NUM_STAGES];
 int unsigned           rp_gate_stage;
 int unsigned           rp_region_stage;
 int unsigned           rp_meter_stage;
-int unsigned           rp_goal_flows   [   RpGoals] [       $];
+int unsigned           rp_goal_flows   [    RP_GOALS] [       $];
 int unsigned           rp_draws;
 
 // share of the drawn ternary entries and action-data rows that is loaded, in percent
@@ -125,14 +125,14 @@ bit                    rp_fill_seen    [string];
 
 // statistics
 longint                rp_ops          [string];
-longint                rp_vliw_ops     [        16];
+longint                rp_vliw_ops     [          16];
 longint                rp_raced;
 longint                rp_ctrl_total;
 longint                rp_unplaced;
 bit                    rp_traffic_on;
 
 longint                rp_cov          [string];
-longint                rp_stage_runs   [NUM_STAGES];
+longint                rp_stage_runs   [  NUM_STAGES];
 bit                    rp_cov_on;
 longint                rp_cov_pkts;
 
@@ -264,7 +264,7 @@ function automatic void rp_make_graph();
   for (int i = 0; i < 48; i++) pool[1].push_back(ch(i));
   for (int i = 0; i < 32; i++) pool[2].push_back(cw(i));
   for (int g = 0; g < 3; g++) rp_shuffle(pool[g]);
-  rp_types = $urandom_range(RpMaxTypes, 4);
+  rp_types = $urandom_range(RP_MAX_TYPES, 4);
   rp_end_code = 16'($urandom_range(16'hFFFF, 1));
   used_code[rp_end_code] = 1'b1;
   for (int t = 0; t < rp_types; t++) begin
@@ -275,8 +275,8 @@ function automatic void rp_make_graph();
     used_code[h.code] = 1'b1;
     h.len = $urandom_range(20, 4);
     h.type_off = $urandom_range(h.len - 2, 0);
-    h.fields = $urandom_range(RpMaxFields, 2);
-    for (int f = 0; f < RpMaxFields; f++) begin
+    h.fields = $urandom_range(RP_MAX_FIELDS, 2);
+    for (int f = 0; f < RP_MAX_FIELDS; f++) begin
       int unsigned group;
       int unsigned width;
       if (f >= h.fields) begin
@@ -299,7 +299,7 @@ function automatic void rp_make_graph();
   end
   for (int t = 0; t < rp_types; t++) begin
     bit taken[int];
-    rp_hdr[t].succs = $urandom_range(RpMaxSuccs, 1);
+    rp_hdr[t].succs = $urandom_range(RP_MAX_SUCCS, 1);
     for (int s = 0; s < rp_hdr[t].succs; s++) begin
       int unsigned u;
       // stacks: a type followed by itself
@@ -363,16 +363,16 @@ function automatic void rp_make_parser_entries();
       int unsigned u = rp_hdr[t].succ[s];
       // a few entries ignore the low bits of the code, so they can shadow other codes
       mask = rp_chance(12) ? 32'hFFF0_0000 : 32'hFFFF_0000;
-      e = rp_graph_entry(t, {rp_hdr[u].code, 16'h0}, mask, RpMaxFields);
+      e = rp_graph_entry(t, {rp_hdr[u].code, 16'h0}, mask, RP_MAX_FIELDS);
       e.next_state = rp_hdr[u].state;
       e.next_la_off = 8'(rp_hdr[u].type_off);
       rp_add_entry(low.pop_front(), e);
     end
-    e = rp_graph_entry(t, {rp_end_code, 16'h0}, 32'hFFFF_0000, RpMaxFields);
+    e = rp_graph_entry(t, {rp_end_code, 16'h0}, 32'hFFFF_0000, RP_MAX_FIELDS);
     e.done = 1'b1;
     rp_add_entry(low.pop_front(), e);
     if (rp_hdr[t].catch_all) begin
-      e = rp_graph_entry(t, $urandom, 32'h0, $urandom_range(RpMaxFields, 0));
+      e = rp_graph_entry(t, $urandom, 32'h0, $urandom_range(RP_MAX_FIELDS, 0));
       e.done = 1'b1;
       rp_add_entry(high.pop_front(), e);
     end
@@ -434,7 +434,7 @@ endfunction
 
 function automatic void rp_make_flows();
   rp_flows.delete();
-  for (int i = 0; i < RpFlows; i++) rp_flows.push_back(rp_walk(rp_chance(30)));
+  for (int i = 0; i < RP_FLOWS; i++) rp_flows.push_back(rp_walk(rp_chance(30)));
 endfunction
 
 function automatic hdr_in_t rp_stamp(hdr_in_t h);
@@ -460,7 +460,7 @@ function automatic hdr_in_t rp_packet();
   rp_flow_t f;
   hdr_in_t directed;
   int unsigned pick;
-  if (rp_chance(RpGoalPct) && rp_goal_packet(directed)) return directed;
+  if (rp_chance(RP_GOAL_PCT) && rp_goal_packet(directed)) return directed;
   pick = $urandom_range(99, 0);
   if (pick < 62) begin
     f = rp_flows[$urandom_range(rp_flows.size()-1, 0)];
@@ -602,15 +602,15 @@ function automatic void rp_make_stage(int unsigned k);
   // pools of action-data rows and resource indices
   rp_ad_rows[k].delete();
   rp_res[k].delete();
-  for (int i = 0; i < RpAdRows; i++) rp_ad_rows[k].push_back($urandom_range(AD_ROWS - 1, 0));
+  for (int i = 0; i < RP_AD_ROWS; i++) rp_ad_rows[k].push_back($urandom_range(AD_ROWS - 1, 0));
   if (rp_chance(30)) rp_ad_rows[k][0] = AD_ROWS - 1;
   if (rp_fill < 100) begin
     int unsigned keep;
-    keep = (RpAdRows * rp_fill + 99) / 100;
+    keep = (RP_AD_ROWS * rp_fill + 99) / 100;
     if (keep < 2) keep = 2;
     while (rp_ad_rows[k].size() > keep) void'(rp_ad_rows[k].pop_back());
   end
-  for (int i = 0; i < RpResPool; i++) begin
+  for (int i = 0; i < RP_RES_POOL; i++) begin
     int unsigned r;
     r = $urandom_range((1 << RES_IDX_W) - 1, 0);
     // the first two use different meters, and the others alias them in the counters and meters
@@ -622,7 +622,7 @@ function automatic void rp_make_stage(int unsigned k);
     if (i == 3) r = (rp_res[k][1] + METER_ROWS) % (1 << RES_IDX_W);
     rp_res[k].push_back(r);
   end
-  c.miss_action = 5'($urandom_range(RpActions - 1, 0));
+  c.miss_action = 5'($urandom_range(RP_ACTIONS - 1, 0));
   c.miss_ad = 12'(rp_pick(rp_ad_rows[k]));
   c.miss_res = 14'(rp_pick(rp_res[k]));
 
@@ -656,7 +656,7 @@ function automatic void rp_make_stage(int unsigned k);
 
   // stateful units
   // actions past the used ones map to nothing, and unused instructions stay zero
-  for (int a = 0; a < RpActions; a++) c.amap[a] = rp_map_entry();
+  for (int a = 0; a < RP_ACTIONS; a++) c.amap[a] = rp_map_entry();
   for (int s = 0; s < NUM_SALU; s++) begin
     for (int shape = 0; shape < 2; shape++) begin
       rp_shape_w[k][s][shape] = cell_width_e'($urandom_range(3, 0));
@@ -666,7 +666,7 @@ function automatic void rp_make_stage(int unsigned k);
       rp_shape_w[k][s][1] = rp_shape_w[k][s][0];
       rp_shape_p[k][s][1] = rp_shape_p[k][s][0];
     end
-    for (int a = 0; a < RpActions; a++) begin
+    for (int a = 0; a < RP_ACTIONS; a++) begin
       action_map_t m;
       m = action_map_t'(c.amap[a]);
       if (s == 0 && m.salu0_en) c.salu[0][m.salu0_instr] = rp_salu(k, 0);
@@ -765,13 +765,13 @@ function automatic rp_stage_t rp_mutate(int unsigned k, rp_stage_t c, bit light)
       0: c.hit_next = rp_next(k);
       1: c.miss_next = rp_next(k);
       2: begin
-        c.miss_action = 5'($urandom_range(RpActions - 1, 0));
+        c.miss_action = 5'($urandom_range(RP_ACTIONS - 1, 0));
         c.miss_res = 14'(rp_pick(rp_res[k]));
       end
       3: for (int r = 0; r < GW_ROWS; r++) c.gw.table_bits[r] = 2'($urandom);
       4: begin
         action_map_t m;
-        int unsigned a = $urandom_range(RpActions - 1, 0);
+        int unsigned a = $urandom_range(RP_ACTIONS - 1, 0);
         c.amap[a] = rp_map_entry();
         m = action_map_t'(c.amap[a]);
         if (m.salu0_en && c.salu[0][m.salu0_instr] == '0) c.salu[0][m.salu0_instr] = rp_salu(k, 0);
@@ -1124,7 +1124,7 @@ function automatic exact_entry_t rp_exact_entry(int unsigned k, bit [EXACT_KEY_W
   e = '0;
   e.valid = 1'b1;
   e.key = key;
-  e.action = 5'($urandom_range(RpActions - 1, 0));
+  e.action = 5'($urandom_range(RP_ACTIONS - 1, 0));
   e.ad_addr = 12'(rp_pick(rp_ad_rows[k]));
   e.res_idx = 14'(rp_pick(rp_res[k]));
   return e;
@@ -1166,7 +1166,7 @@ function automatic tern_action_t rp_tern_act(int unsigned k);
   tern_action_t a;
   a = '0;
   a.valid = rp_chance(85);
-  a.action = 5'($urandom_range(RpActions - 1, 0));
+  a.action = 5'($urandom_range(RP_ACTIONS - 1, 0));
   a.ad_addr = 12'(rp_pick(rp_ad_rows[k]));
   a.res_idx = 14'(rp_pick(rp_res[k]));
   if (rp_chance(25)) begin
@@ -1550,7 +1550,7 @@ function automatic void rp_make_program();
     // every action of the exact table uses a meter, and rows of its first two resources
     // get one color each below
     rp_meter_stage = early[0];
-    for (int a = 0; a < RpActions; a++) begin
+    for (int a = 0; a < RP_ACTIONS; a++) begin
       action_map_t m;
       m = action_map_t'(rp_cfg[rp_meter_stage][0].amap[a]);
       m.meter = 1'b1;
@@ -1598,7 +1598,7 @@ function automatic void rp_make_program();
 
   // tables that do not depend on the flows
   for (int k = 0; k < NUM_STAGES; k++) begin
-    for (int a = 0; a < RpActions; a++) begin
+    for (int a = 0; a < RP_ACTIONS; a++) begin
       rp_instr(slots);
       rp_instr_items(rp_tables, k, a, slots);
     end
@@ -1686,14 +1686,14 @@ function automatic void rp_plan_goals(ref string missing[$]);
   string names[$];
   foreach (rp_goal_flows[g]) rp_goal_flows[g].delete();
   foreach (rp_flows[i]) begin
-    bit reached[RpGoals];
+    bit reached[RP_GOALS];
     foreach (reached[g]) reached[g] = 1'b0;
     rp_plan.packet(rp_flows[i].h, e, d);
     for (int k = 0; k < NUM_STAGES; k++) begin
       rp_results(rp_plan.last_match(k), rp_cfg[k][0], names);
       foreach (names[n]) begin
-        foreach (RpMustCover[g]) begin
-          if (names[n] == RpMustCover[g] && !reached[g]) begin
+        foreach (RP_MUST_COVER[g]) begin
+          if (names[n] == RP_MUST_COVER[g] && !reached[g]) begin
             reached[g] = 1'b1;
             rp_goal_flows[g].push_back(i);
           end
@@ -1702,7 +1702,7 @@ function automatic void rp_plan_goals(ref string missing[$]);
     end
   end
   missing.delete();
-  foreach (RpMustCover[g]) if (rp_goal_flows[g].size() == 0) missing.push_back(RpMustCover[g]);
+  foreach (RP_MUST_COVER[g]) if (rp_goal_flows[g].size() == 0) missing.push_back(RP_MUST_COVER[g]);
 endfunction
 
 // loading through the control port
@@ -1991,7 +1991,7 @@ task automatic rp_op_action();
       int unsigned action;
       rp_instr(slots);
       chunk = $urandom_range(VLIW_CHUNKS - 1, 0);
-      action = rp_chance(85) ? $urandom_range(RpActions - 1, 0) :
+      action = rp_chance(85) ? $urandom_range(RP_ACTIONS - 1, 0) :
           $urandom_range(NUM_ACTIONS - 1, 0);
       data = '0;
       for (int i = 0; i < VLIW_CHUNK_SLOTS; i++) begin
@@ -2001,10 +2001,10 @@ task automatic rp_op_action();
       rp_write(k, TBL_INSTR, action * 16 + chunk, data, VLIW_CHUNK_W / 32, "instruction write");
     end
     8:
-    rp_read(k, TBL_INSTR, $urandom_range(RpActions - 1, 0) * 16 + $urandom_range(VLIW_CHUNKS - 1, 0
+    rp_read(k, TBL_INSTR, $urandom_range(RP_ACTIONS - 1, 0) * 16 + $urandom_range(VLIW_CHUNKS - 1, 0
             ), VLIW_CHUNK_W / 32, 1'b0, "instruction read");
     default:
-    rp_read(k, TBL_INSTR, $urandom_range(RpActions - 1, 0) * 16 + $urandom_range(VLIW_CHUNKS - 1, 0
+    rp_read(k, TBL_INSTR, $urandom_range(RP_ACTIONS - 1, 0) * 16 + $urandom_range(VLIW_CHUNKS - 1, 0
             ), VLIW_CHUNK_W / 32, 1'b1, "instruction read-and-clear");
   endcase
 endtask
@@ -2172,7 +2172,7 @@ task automatic rp_traffic(input int unsigned packets);
       int unsigned gaps[6] = '{0, 0, 50, 90, 95, 98};
       for (int unsigned i = 0; i < packets; i++) begin
         if (i % 64 == 0) tb.u_src.gap_pct = gaps[$urandom_range(5, 0)];
-        while (tb.u_src.send_q.size() >= RpBacklog) @(posedge tb.clk);
+        while (tb.u_src.send_q.size() >= RP_BACKLOG) @(posedge tb.clk);
         send(rp_packet());
       end
       tb.u_src.wait_empty();
@@ -2293,13 +2293,13 @@ task automatic test_random_program();
     rp_make_program();
     rp_plan_goals(missing);
     rp_draws++;
-  end while (missing.size() != 0 && rp_draws < RpDraws);
+  end while (missing.size() != 0 && rp_draws < RP_DRAWS);
   foreach (missing[i])
     expect_that(1'b0, $sformatf(
                 "no program of %0d drawn reaches in planning: %s", rp_draws, missing[i]));
   ops = "";
-  foreach (RpMustCover[g])
-    ops = {ops, $sformatf(" %s %0d,", RpMustCover[g], rp_goal_flows[g].size())};
+  foreach (RP_MUST_COVER[g])
+    ops = {ops, $sformatf(" %s %0d,", RP_MUST_COVER[g], rp_goal_flows[g].size())};
   $display("test: program drawn %0d times, first table %0d with the gateway, flows per goal:%s",
            rp_draws, rp_gate_stage, ops);
   $display("test: parse graph of %0d header types, %0d parser entries, %0d containers parsed",
@@ -2323,7 +2323,7 @@ task automatic test_random_program();
   foreach (rp_stage_runs[k]) rp_stage_runs[k] = 0;
   rp_cov_pkts = tb.u_sb.pkts_in;
   rp_cov_on   = 1'b1;
-  for (int phase = 0; phase < RpPhases; phase++) begin
+  for (int phase = 0; phase < RP_PHASES; phase++) begin
     rp_idle_settings(phase == 0);
     start_cycle = tb.cycle;
     rp_traffic(packets);
@@ -2361,8 +2361,9 @@ task automatic test_random_program();
   ops = "";
   foreach (rp_stage_runs[k]) ops = {ops, $sformatf(" %0d", rp_stage_runs[k])};
   $display("test: table runs per stage:%s", ops);
-  foreach (RpMustCover[i])
-    expect_that(rp_cov.exists(RpMustCover[i]), $sformatf("no packet reached: %s", RpMustCover[i]));
+  foreach (RP_MUST_COVER[i])
+    expect_that(rp_cov.exists(RP_MUST_COVER[i]), $sformatf("no packet reached: %s", RP_MUST_COVER[i]
+                ));
   ops = "";
   foreach (rp_ops[kind]) ops = {ops, $sformatf(" %s %0d,", kind, rp_ops[kind])};
   $display("test: control operations:%s", ops);
@@ -2371,7 +2372,7 @@ task automatic test_random_program();
       sent, tb.u_sb.compared, rp_ctrl_total, rp_raced,
       test_checks + tb.u_drv.check_count() + tb.u_sb.compared + u_sprog.compare_rows,
       tb.u_sb.errors() + tb.u_drv.error_count() + test_errors + u_sprog.compare_bad);
-  finish(RpPhases * packets);
+  finish(RP_PHASES * packets);
 endtask
 
 task automatic dispatch_random(input string name, output bit found);
