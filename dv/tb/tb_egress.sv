@@ -3,7 +3,7 @@ module tb;
   import pzl_pkg::*;
   import pzl_tb_pkg::*;
 
-  localparam real ClockPeriod = 2.778;
+  localparam real CLOCK_PERIOD = 2.778;
   localparam direction_e DIRECTION = DIR_EGRESS;
 
   logic                     clk;
@@ -60,7 +60,7 @@ module tb;
 
   // clock and cycle count
   initial clk = 1'b0;
-  always #(ClockPeriod / 2.0) clk = ~clk;
+  always #(CLOCK_PERIOD / 2.0) clk = ~clk;
 
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -79,7 +79,7 @@ module tb;
       .i_hdr_timestamp    (hdr_timestamp),
       .i_hdr_meta         (hdr_meta),
       .i_hdr_queue        (hdr_queue),
-      .i_hdr_copy         (hdr_copy),
+      .i_hdr_copy         (copy_kind_e'(hdr_copy)),
       .i_hdr_rid          (hdr_rid),
       .i_hdr_enq_depth    (hdr_enq_depth),
       .i_hdr_deq_depth    (hdr_deq_depth),

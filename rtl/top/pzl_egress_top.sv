@@ -5,20 +5,20 @@ module pzl_egress_top
     input logic i_rst_n,
 
     // header from the traffic manager
-    input  logic                 i_hdr_valid,
-    output logic                 o_hdr_ready,
-    input  logic [ HDR_BITS-1:0] i_hdr_data,
-    input  logic [HDR_LEN_W-1:0] i_hdr_byte_count,
-    input  logic [   PORT_W-1:0] i_hdr_port,
-    input  logic [PKT_LEN_W-1:0] i_hdr_pkt_len,
-    input  logic [     TS_W-1:0] i_hdr_timestamp,
-    input  logic [META_BITS-1:0] i_hdr_meta,
-    input  logic [  QUEUE_W-1:0] i_hdr_queue,
-    input  logic [          1:0] i_hdr_copy,
-    input  logic [    RID_W-1:0] i_hdr_rid,
-    input  logic [ QDEPTH_W-1:0] i_hdr_enq_depth,
-    input  logic [ QDEPTH_W-1:0] i_hdr_deq_depth,
-    input  logic [     TS_W-1:0] i_hdr_enq_timestamp,
+    input  logic                       i_hdr_valid,
+    output logic                       o_hdr_ready,
+    input  logic       [ HDR_BITS-1:0] i_hdr_data,
+    input  logic       [HDR_LEN_W-1:0] i_hdr_byte_count,
+    input  logic       [   PORT_W-1:0] i_hdr_port,
+    input  logic       [PKT_LEN_W-1:0] i_hdr_pkt_len,
+    input  logic       [     TS_W-1:0] i_hdr_timestamp,
+    input  logic       [META_BITS-1:0] i_hdr_meta,
+    input  logic       [  QUEUE_W-1:0] i_hdr_queue,
+    input  copy_kind_e                 i_hdr_copy,
+    input  logic       [    RID_W-1:0] i_hdr_rid,
+    input  logic       [ QDEPTH_W-1:0] i_hdr_enq_depth,
+    input  logic       [ QDEPTH_W-1:0] i_hdr_deq_depth,
+    input  logic       [     TS_W-1:0] i_hdr_enq_timestamp,
 
     // transmit side
     output logic                 o_tx_valid,
@@ -69,8 +69,7 @@ module pzl_egress_top
   end
 
   pzl_core #(
-      .DIRECTION(DIR_EGRESS),
-      .ID       (pzl_cfg_pkg::ID_EGRESS_VALUE)
+      .DIRECTION(DIR_EGRESS)
   ) u_core (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

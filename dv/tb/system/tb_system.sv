@@ -3,7 +3,7 @@ module tb;
   import pzl_pkg::*;
   import pzl_tb_pkg::*;
 
-  localparam real ClockPeriod = 2.778;
+  localparam real CLOCK_PERIOD = 2.778;
 
   logic                     clk;
   logic                     rst_n;
@@ -75,7 +75,7 @@ module tb;
 
   // clock and cycle count
   initial clk = 1'b0;
-  always #(ClockPeriod / 2.0) clk = ~clk;
+  always #(CLOCK_PERIOD / 2.0) clk = ~clk;
 
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -134,7 +134,7 @@ module tb;
       .i_hdr_timestamp    (deq_timestamp),
       .i_hdr_meta         (deq_meta),
       .i_hdr_queue        (deq_queue),
-      .i_hdr_copy         (deq_copy),
+      .i_hdr_copy         (copy_kind_e'(deq_copy)),
       .i_hdr_rid          (deq_rid),
       .i_hdr_enq_depth    (deq_enq_depth),
       .i_hdr_deq_depth    (deq_deq_depth),

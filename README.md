@@ -27,7 +27,7 @@ on a 128-bit AXI4-Stream.
 
 Both blocks are one pipeline core (`pzl_core`) around the same units. Only the
 admission, which writes the intrinsic containers, and the value of `ID`
-differ.
+differ, and the core derives both from its one direction parameter.
 
 The specification is `doc/interface.rst`, the design review record
 `doc/design_review.rst`, the test plan `doc/test_plan.rst` and the sign-off
@@ -111,6 +111,7 @@ full, with the RTL it ran on.
 | Latency, deep parse, all match-dependent | constant, 160 or less | 156 | `make test` (`top_latency`) |
 | Egress throughput, all 24 SALUs on one index | 20,000 headers, no bubble | 20,000 in 20,000 clocks | `make test` (`top_egress`) |
 | Egress latency, deep parse, all match-dependent | constant, 160 or less | 156 | `make test` (`top_egress`) |
+| Egress latency, shallow parse, all match-dependent | constant, 160 or less | 136, as the ingress | `make test` (`top_egress`) |
 | Latency of each program | constant per program, 160 or less | 48 to 156 | `make test` (`top_dependencies`) |
 | Ternary commits under traffic | one per 64 clocks, none torn | 368, none torn | `make test` (`top_ternary_commit`) |
 | Parser commits under traffic | whole entries | 2,256, all whole | `make regress` (`top_parser_rewrite`) |
@@ -148,4 +149,3 @@ behaviour that a user may not expect, each with its reason.
 | Mutant M97 is waived | eqy gives no answer on the stage in a run's time and memory |
 | No stage netlist in a top-level test of release 1.1 | the stage step of `make synth` was not run again, as the stage RTL is unchanged |
 | No gate-level run of the whole block | about 18 million cells, so unit netlists and one stage netlist run instead |
-| Egress latency in shallow mode (136) not measured | `top_egress` measures its targets in deep mode |
