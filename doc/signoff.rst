@@ -41,7 +41,7 @@ only where the sections below say.
    * - Layout
      - ``make pnr``
      - see `Layout`_
-     - 14 of 14 units meet every figure
+     - 16 of 16 units meet every figure
    * - Gate level, units
      - ``make gate``
      - the routed netlists of ``make pnr`` with the current benches
@@ -449,16 +449,24 @@ It fails on a missing report, a line that it does not understand, negative
 slack, an unrouted net, a routing DRC violation or a missing proof.
 
 Every row was measured with the current port budgets (minimum input delay
-80 ps, minimum output delay -62 ps). The control unit and both admission
-builds were laid out on the current RTL with ``make pnr-pzl_csr``,
-``make pnr-pzl_ingress`` and ``make pnr-pzl_ingress_egress``. The last of
-these ran on commit eca6156, whose RTL differs from the current RTL in
-formatting and assertions only. The figures of the control unit equal those of
-the earlier run to the digit. Every other row comes from one ``make pnr`` in a
-clean clone of commit 3481f4b (2,590 s on four cores, exit status 0), and the
-RTL of those units is unchanged since. The layout covers 14 of 14 units, and
-every unit meets every figure. Slacks are in ps, and the area includes the RAM
-macros.
+80 ps, minimum output delay -62 ps). The units whose RTL changed with the
+selector match kind were laid out on commit 18f87b6 with
+``make pnr-pzl_select`` (92 s), ``make pnr-pzl_exact`` (313 s) and
+``make pnr-pzl_stage_decode`` (228 s for layout and proof, its synthesis
+having run in an attempt stopped for want of memory). That commit holds the
+current RTL of these units, and the packages differ from the current ones only
+in the type of the copy kind field of the dequeue record, which these units do
+not use. Both admission builds were laid out on the current RTL, commit
+0299c9d, with ``make pnr-pzl_ingress`` (124 s) and
+``make pnr-pzl_ingress_egress`` (155 s), and their figures equal those of the
+runs before the renames to the digit. Each of these runs used four cores and
+ended with exit status 0. The control unit was laid out on the current RTL
+with ``make pnr-pzl_csr``, and its figures equal those of an earlier run to
+the digit. Every other row comes from one
+``make pnr`` in a clean clone of commit 3481f4b (2,590 s on four cores, exit
+status 0), and the RTL of those units is unchanged since. The layout covers
+16 of 16 units, and every unit meets every figure. Slacks are in ps, and the
+area includes the RAM macros.
 
 .. list-table::
    :header-rows: 1
@@ -522,12 +530,12 @@ macros.
      - proved
    * - Stage decode (``pzl_stage_decode``)
      - full
-     - 4,833 / 23,245
-     - 2,190
-     - 844.5
-     - 47.0
-     - 1,116.3
-     - 5.1
+     - 4,867 / 23,087
+     - 2,184
+     - 914.5
+     - 46.9
+     - 1,140.1
+     - 5.2
      - 0
      - 0
      - proved
@@ -566,12 +574,23 @@ macros.
      - proved
    * - Exact match (``pzl_exact``)
      - full
-     - 11,029 / 40,555
-     - 60,266
-     - 499.4
-     - 100.4
-     - 1,086.5
-     - 16.0
+     - 11,010 / 40,277
+     - 60,167
+     - 586.7
+     - 95.6
+     - 1,196.8
+     - 7.2
+     - 0
+     - 0
+     - proved
+   * - Selector (``pzl_select``)
+     - full
+     - 5,128 / 7,043
+     - 621
+     - 1,176.5
+     - 13.2
+     - 1,405.2
+     - 6.2
      - 0
      - 0
      - proved
@@ -646,7 +665,8 @@ Hold is repaired before routing on the wire estimate of the global route,
 which on some RAM pins is twice the routed delay. After detailed routing the
 route script therefore extracts the wires and checks hold at both corners.
 Only where hold misses does it repair hold on the routed wires and route the
-touched nets again (the exact match needed 47 buffers in one round).
+touched nets again. An earlier layout of the exact match needed 47 buffers in
+one round, and the current one needed none (7.1 ps on the routed wires).
 
 The tiles of the counters are placed so that each pin edge has an M3 track
 4 nm outside it and the nearest M5 track at least 7 nm outside
