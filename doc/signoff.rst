@@ -701,11 +701,13 @@ reduced sizes runs its bench at those sizes, and the test plan lists what each
 reduced bench leaves out.
 
 ``make gate`` ran on the netlists of the clean-clone ``make pnr`` of commit
-3481f4b (216 s). Twelve runs passed there. The exact-match and ternary benches
-failed because the benches of that clone predate the region register (the
-exact-match bench took offset 0x028 as unused, and the ternary bench left the
-region ports open). With the current benches both netlists pass under the
-same gate rule. Taken together, 13 routed units pass their benches, and the
+3481f4b (216 s). Twelve runs passed there. The ternary bench failed because
+the benches of that clone predate the region register and leave the region
+ports open. With the current bench the netlist passes under the same gate
+rule. The units laid out again since ran on their new netlists, each with its
+rule of ``make gate``. The selector (``build/gate/gate_pzl_select.rc``) and
+the exact match passed on commit 18f87b6, and both admission builds passed on
+commit 0299c9d. Taken together, 15 routed units pass their benches, and the
 control unit passes its reset bench.
 
 .. list-table::
@@ -717,14 +719,20 @@ control unit passes its reset bench.
    * - Control unit
      - The unit bench passes. The reset bench finds every control output
        known in each of the 200 clocks after reset.
-   * - Ingress admission, gateway, meters, stateful ALU, exact match, ternary
-       block (16 entries)
+   * - Gateway, meters, stateful ALU, ternary block (16 entries)
      - The unit bench passes.
+   * - Ingress admission
+     - 10,172 packet records compared, 226,112 checks, 0 errors
    * - Egress admission
      - The admission bench in its egress build passes, with 10,338 packet
        records compared (3,237 originals, 3,305 multicast copies, 3,249
-       mirror copies, 547 copies of kind 3 and 666 bad headers). This run
-       merged the current benches with the egress netlist of commit eca6156.
+       mirror copies, 547 copies of kind 3 and 666 bad headers).
+   * - Exact match
+     - 22,111 lookups, 7,290 of 8,192 entries filled, 323,154 checks, 8,640
+       RAM rows compared
+   * - Selector
+     - 52,864 lookups (21,030 in small groups, 31,834 in large ones), 61,687
+       result checks, 0 mismatches
    * - Counters
      - 15,730 packets, 10,570 checks, 8,192 rows compared, 0 errors
    * - Parse entry store (16 entries)
