@@ -123,7 +123,7 @@ full, with the RTL it ran on.
 | Rest of ingress top slack | met | 5.4 ps | `make synth` (`pzl_top` step) |
 | Rest of egress top slack | met | 0.6 ps | `make synth` (`pzl_egress_top` step) |
 | SALU, meters, counters, ternary block, selector slack | met | 20, 1, 24, 101, 197 ps | `make synth-unit U=...` |
-| Layout, both corners | every unit | 14 of 14 units | `make pnr` |
+| Layout, both corners | every unit | 16 of 16 units | `make pnr` |
 | Gate level | units, one top-level test | all pass | `make gate`, `make gate-top` |
 | Formal proofs | every property | 13 of 13 jobs | `make formal` |
 | Line, branch coverage | 90 % | 99.4 %, 98.8 % | `make coverage` |
