@@ -701,10 +701,9 @@ reduced sizes runs its bench at those sizes, and the test plan lists what each
 reduced bench leaves out.
 
 ``make gate`` ran on the netlists of the clean-clone ``make pnr`` of commit
-3481f4b (216 s). Twelve runs passed there. The ternary bench failed because
-the benches of that clone predate the region register and leave the region
-ports open. With the current bench the netlist passes under the same gate
-rule. The units laid out again since ran on their new netlists, each with its
+3481f4b (216 s). Twelve runs passed there. The exact-match and ternary benches
+failed, because the benches of that clone predate the region register. With
+the current bench the ternary netlist passes under the same gate rule. The units laid out again since ran on their new netlists, each with its
 rule of ``make gate``. The selector (``build/gate/gate_pzl_select.rc``) and
 the exact match passed on commit 18f87b6, and both admission builds passed on
 commit 0299c9d. Taken together, 15 routed units pass their benches, and the
