@@ -91,7 +91,8 @@ module pzl_tb_drv
   task automatic write_resp(input logic [19:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
     tb.u_axil.write(addr, data, strb, resp);
-    if (resp == RESP_OKAY && strb == 4'hF) tb.u_sb.model.reg_write(addr, data);
+    if (resp == RESP_OKAY && strb == 4'hF && !tb.u_sb.owns_write(addr))
+      tb.u_sb.model.reg_write(addr, data);
   endtask
 
   task automatic wr(input logic [19:0] addr, input logic [31:0] data);
@@ -210,6 +211,8 @@ module pzl_tb_drv
       data[32*i+:32] = word;
     end
     rd(GLOBAL_BASE + 20'(REG_CMD_STATUS), status);
+    // a deferred scoreboard reaches the read slot shortly before it returns
+    for (int i = 0; i < 200 && tb.u_sb.read_q.size() == 0; i++) @(posedge i_clk);
     if (tb.u_sb.read_q.size() == 0) begin
       fail($sformatf(
            "read of stage %0d table %0d addr %0h returned with no read slot seen", stage, tbl, addr

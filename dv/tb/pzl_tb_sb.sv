@@ -92,10 +92,129 @@ module pzl_tb_sb
   // a corrupted expectation, to show that a mismatch fails the test
   bit                           selftest = 1'b0;
 
+  // Deferred evaluation for LIVE writes under traffic. A packet reads LIVE of stage k in
+  // clock a + P + 6 + D_k and sees a write whose response comes in clock r from
+  // r - 14 + k on, which can be after the packet reached the parser. With defer set,
+  // packets and control slots reach the model in stream order once every LIVE write that
+  // a packet can see has answered, and LIVE writes reach the model between the packets
+  // as that rule places them. Flips are not supported meanwhile.
+  typedef struct {
+    bit                        is_pkt;
+    accepted_t                 a;
+    ctrl_t                     ctrl;
+    bit [CTRL_DATA_BITS-1:0]   data;
+  } deferred_t;
+
+  typedef struct {
+    int unsigned      stage;
+    logic [19:0]      addr;
+    logic [31:0]      data;
+    longint           resp_cycle;
+  } live_write_t;
+
+  bit                           defer = 1'b0;
+  deferred_t                    defer_q              [$];
+  live_write_t                  live_q               [$];
+  longint                       live_applied = 0;
+
   initial begin
     model = new(DIRECTION);
     selftest = $test$plusargs("sb_selftest");
   end
+
+  function automatic bit is_live_addr(logic [19:0] addr);
+    return addr >= STAGE_BASE && addr < STAGE_BASE + STAGE_STRIDE * NUM_STAGES &&
+        addr[11:0] >= SREG_LIVE && addr[11:0] < SREG_LIVE + 4 * LIVE_WORDS;
+  endfunction
+
+  // a LIVE write that the scoreboard places in the stream itself
+  function automatic bit owns_write(logic [19:0] addr);
+    return defer && is_live_addr(addr);
+  endfunction
+
+  function automatic int pending();
+    return defer_q.size();
+  endfunction
+
+  // clocks from acceptance to the LIVE read of stage k, and the latest such read
+  function automatic int live_read_offset(int unsigned stage);
+    int offset = (model.deep_mode() ? pzl_model_stage_pkg::LAT_PARSER_DEEP :
+                  pzl_model_stage_pkg::LAT_PARSER_SHALLOW) + 6;
+    for (int j = 1; j <= int'(stage); j++) offset += pzl_model_stage_pkg::dependency_clocks(model.dependency[j]);
+    return offset;
+  endfunction
+
+  function automatic int defer_clocks();
+    return live_read_offset(NUM_STAGES - 1) + 14 - (NUM_STAGES - 1);
+  endfunction
+
+  // the LIVE writes that a packet accepted in accept_cycle sees
+  function automatic void apply_live(longint accept_cycle);
+    live_write_t kept[$];
+    foreach (live_q[i]) begin
+      if (accept_cycle + live_read_offset(live_q[i].stage) >=
+          live_q[i].resp_cycle - 14 + longint'(live_q[i].stage)) begin
+        model.reg_write(live_q[i].addr, live_q[i].data);
+        live_applied++;
+      end else begin
+        kept.push_back(live_q[i]);
+      end
+    end
+    live_q = kept;
+  endfunction
+
+  function automatic void flush_live();
+    foreach (live_q[i]) begin
+      model.reg_write(live_q[i].addr, live_q[i].data);
+      live_applied++;
+    end
+    live_q.delete();
+  endfunction
+
+  function automatic void run_packet(accepted_t a);
+    expected_t   e;
+    digest_rec_t d;
+    d.valid = 1'b0;
+    e.exp = '{default: '0};
+    model.packet(a.hdr, e.exp, d);
+    e.accept_cycle = a.cycle;
+    e.seq = a.seq;
+    exp_q.push_back(e);
+    handed_q.push_back(1'b0);
+    if (d.valid) begin
+      exp_dig_q.push_back(d);
+      dig_expected++;
+    end
+  endfunction
+
+  function automatic void run_ctrl(ctrl_t ctrl, bit [CTRL_DATA_BITS-1:0] data);
+    read_ret_t r;
+    logic [CTRL_DATA_BITS-1:0] rdata;
+    logic claimed;
+    model.ctrl_slot(ctrl, data, rdata, claimed);
+    if (ctrl.op == OP_READ || ctrl.op == OP_READ_CLEAR) begin
+      r.data = rdata;
+      r.claimed = claimed;
+      read_q.push_back(r);
+    end
+  endfunction
+
+  // deferred events that are due; every of them when all is set
+  function automatic void run_deferred(bit all);
+    int wait_clocks = defer_clocks();
+    while (defer_q.size() != 0 &&
+           (all || !defer_q[0].is_pkt || defer_q[0].a.cycle + wait_clocks <= i_cycle)) begin
+      deferred_t ev;
+      ev = defer_q.pop_front();
+      if (ev.is_pkt) begin
+        apply_live(ev.a.cycle);
+        run_packet(ev.a);
+      end else begin
+        run_ctrl(ev.ctrl, ev.data);
+      end
+    end
+    if (all) flush_live();
+  endfunction
 
   function automatic void new_program(int spec_latency);
     lat_spec = spec_latency;
@@ -147,10 +266,23 @@ module pzl_tb_sb
       in_reset = 1'b0;
       watch_control_port();
       apply_flips(1'b0);
+      if (defer && port_flip_q.size() != 0) begin
+        unexpected++;
+        report($sformatf("sb: flip issued while evaluation is deferred (cycle %0d)", i_cycle));
+      end
+      if (defer || defer_q.size() != 0) run_deferred(!defer);
       case (i_parser_in.slot.kind)
         SLOT_PKT: begin
           if (tb.u_src.accepted_q.size() != 0) flips_before_header(tb.u_src.accepted_q[0].cycle);
-          if (tb.u_src.accepted_q.size() == 0) begin
+          if (defer && tb.u_src.accepted_q.size() != 0) begin
+            deferred_t ev;
+            ev.is_pkt = 1'b1;
+            ev.a = tb.u_src.accepted_q.pop_front();
+            ev.ctrl = '0;
+            ev.data = '0;
+            defer_q.push_back(ev);
+            pkts_in++;
+          end else if (tb.u_src.accepted_q.size() == 0) begin
             unexpected++;
             report(
                 $sformatf(
@@ -181,15 +313,23 @@ module pzl_tb_sb
           logic [CTRL_DATA_BITS-1:0] rdata;
           logic claimed;
           if (i_parser_in.slot.ctrl.op != OP_INIT) command_slot(1'b0);
-          // a flip reaches the model from the control port only
-          if (i_parser_in.slot.ctrl.op != OP_FLIP)
+          if (defer && i_parser_in.slot.ctrl.op != OP_FLIP) begin
+            deferred_t ev;
+            ev.is_pkt = 1'b0;
+            ev.a = '{default: '0};
+            ev.ctrl = i_parser_in.slot.ctrl;
+            ev.data = i_parser_in.slot.phv.data[CTRL_DATA_BITS-1:0];
+            defer_q.push_back(ev);
+          end else if (i_parser_in.slot.ctrl.op != OP_FLIP) begin
+            // a flip reaches the model from the control port only
             model.ctrl_slot(i_parser_in.slot.ctrl, i_parser_in.slot.phv.data[CTRL_DATA_BITS-1:0],
                             rdata, claimed);
+          end
           if (i_parser_in.slot.ctrl.op == OP_INIT) init_slots++;
           else if (i_parser_in.slot.ctrl.op == OP_FLIP) flips++;
           else ctrl_slots++;
-          if (i_parser_in.slot.ctrl.op == OP_READ || i_parser_in.slot.ctrl.op == OP_READ_CLEAR)
-          begin
+          if (!defer && (i_parser_in.slot.ctrl.op == OP_READ ||
+                         i_parser_in.slot.ctrl.op == OP_READ_CLEAR)) begin
             r.data = rdata;
             r.claimed = claimed;
             read_q.push_back(r);
@@ -219,6 +359,14 @@ module pzl_tb_sb
         addr = write_addr_q[0];
         data = write_data_q[0];
         if (addr == GLOBAL_BASE + 20'(REG_CMD_ADDR)) cmd_addr = data[15:0];
+        if (owns_write(addr)) begin
+          live_write_t w;
+          w.stage = (addr - STAGE_BASE) / STAGE_STRIDE;
+          w.addr = addr;
+          w.data = data;
+          w.resp_cycle = i_cycle;
+          live_q.push_back(w);
+        end
         if (addr == GLOBAL_BASE + 20'(REG_CMD)) begin
           commands++;
           if (data[CMD_OP_LSB+:3] == 3'(OP_FLIP)) begin

@@ -10,8 +10,10 @@ dv/tb/pzl_tb_axil.sv
 dv/tb/pzl_tb_digest_sink.sv
 dv/tb/pzl_tb_sb.sv
 dv/tb/pzl_tb_drv.sv
+dv/tb/pzl_tb_flow_mon.sv
 dv/tests/pzl_test_prog.sv
 dv/tests/pzl_test_prog_match.sv
 dv/tests/pzl_test_prog_stateful.sv
+dv/tests/pzl_test_prog_select.sv
 dv/tests/pzl_test.sv
 dv/tb/tb.sv

@@ -73,7 +73,7 @@ module pzl_test
     /*verilator no_inline_task*/
     longint start_cycle = tb.cycle;
     while ((tb.u_src.send_q.size() != 0 || tb.u_src.accepted_q.size() != 0 ||
-            tb.u_sb.exp_q.size() != 0) && tb.cycle - start_cycle < limit)
+            tb.u_sb.exp_q.size() != 0 || tb.u_sb.pending() != 0) && tb.cycle - start_cycle < limit)
       @(posedge tb.clk);
     expect_that(tb.u_src.send_q.size() == 0, $sformatf(
                 "%0d headers never accepted", tb.u_src.send_q.size()));
@@ -154,18 +154,19 @@ module pzl_test
                 tb.u_sb.flips
                 ));
     errors = test_errors + tb.u_drv.errors + tb.u_sb.errors() + tb.u_tm.over_credit +
-        tb.u_sink.rule_errors + tb_error_count;
+        tb.u_sink.rule_errors + tb_error_count + u_flow.errors;
     if (errors == 0 && test_checks > 0 && tb.u_drv.checks > 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
   endtask
 
-  // L2/L3 program, random gaps, credits and tready
+  // L2/L3 program with its selector tables, random gaps, credits and tready, then the
+  // resilience phase at full rate
   task automatic test_l2l3();
     /*verilator no_inline_task*/
     int unsigned packets = length_arg("packets", 3000);
     start(256, 70, 40, 30, 60);
-    u_prog.load_l2l3(1'b0, 16384, 4);
+    u_prog.load_l2l3(1'b0, 16384, 4, 11'h7FF, u_prog.NumIps, 1'b1);
     tb.u_sb.new_program(LatShallow);
     send_n(packets);
     // a slow digest sink for a while, so that the record FIFO fills
@@ -176,6 +177,8 @@ module pzl_test
     drain();
     check_counters();
     expect_that(err_seen[0] > 1000 && err_seen[1] > 0, "clean parses and TCAM misses expected");
+    sel_resilience();
+    check_counters();
     finish(packets);
   endtask
 
@@ -662,6 +665,7 @@ module pzl_test
 
   // tests of the match features and of the stateful units
   `include "pzl_test_match.svh"
+  `include "pzl_test_select.svh"
   `include "pzl_test_stateful.svh"
   `include "pzl_test_random.svh"
   `include "pzl_test_rewrite.svh"

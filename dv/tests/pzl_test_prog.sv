@@ -199,7 +199,7 @@ module pzl_test_prog
   endtask
 
   // the stage programs
-  task automatic load_stages(input int unsigned row_mask_s1 = 11'h7FF);
+  task automatic load_stages(input int unsigned row_mask_s1 = 11'h7FF, input bit selectors = 1'b0);
     /*verilator no_inline_task*/
     vliw_slot_t  slots[NUM_CONT];
     int unsigned next;
@@ -233,6 +233,10 @@ module pzl_test_prog
     slots[CTtl] = vslot(VOP_SUB, BSRC_IMM, 16'd1, 7'd0);
     slots[C_DIGEST_TYPE] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd8);
     slots[W_BASE+49] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd3);
+    if (selectors) begin
+      slots[tb.u_test.u_selprog.CEcmpDesc] =
+          vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'(tb.u_test.u_selprog.RouteDescField));
+    end
     instr_later(1, 1, slots);
     clear_slots(slots);
     slots[C_FLAGS] = vslot(VOP_SET, BSRC_IMM, 16'd1, 0, 0, 1'b1, 2'(PRED_HIT), 1'b1);
@@ -259,11 +263,13 @@ module pzl_test_prog
     slots[W_BASE+53] = vslot(VOP_SADD, BSRC_ACTION_DATA, 0, 7'd0, 5'd2);
     instr_later(4, 5, slots);
 
-    stage_common(5, MATCH_KEYLESS, 0, 6, 0, 6, 6, 11'h7FF);
-    clear_slots(slots);
-    slots[W_BASE+54] = vslot(VOP_MIN, BSRC_IMM, 16'h7FFF, 7'd2);
-    slots[W_BASE+55] = vslot(VOP_MAX, BSRC_IMM, 16'h8000, 7'd3);
-    instr_later(5, 6, slots);
+    if (!selectors) begin
+      stage_common(5, MATCH_KEYLESS, 0, 6, 0, 6, 6, 11'h7FF);
+      clear_slots(slots);
+      slots[W_BASE+54] = vslot(VOP_MIN, BSRC_IMM, 16'h7FFF, 7'd2);
+      slots[W_BASE+55] = vslot(VOP_MAX, BSRC_IMM, 16'h8000, 7'd3);
+      instr_later(5, 6, slots);
+    end
 
     stage_common(6, MATCH_KEYLESS, 0, 7, 0, 7, 7, 11'h7FF);
     clear_slots(slots);
@@ -277,10 +283,15 @@ module pzl_test_prog
     slots[B_BASE+2]  = vslot(VOP_SHL, BSRC_IMM, 16'd9, 7'd1);
     instr_later(7, 8, slots);
 
-    stage_common(8, MATCH_KEYLESS, 0, 9, 0, 9, 9, 11'h7FF);
-    clear_slots(slots);
-    slots[W_BASE+53] = vslot(VOP_DEPOSIT, BSRC_ZERO, 16'(8 | (4 << 5) | (19 << 10)), 7'd2);
-    instr_later(8, 9, slots);
+    if (!selectors) begin
+      stage_common(8, MATCH_KEYLESS, 0, 9, 0, 9, 9, 11'h7FF);
+      clear_slots(slots);
+      slots[W_BASE+53] = vslot(VOP_DEPOSIT, BSRC_ZERO, 16'(8 | (4 << 5) | (19 << 10)), 7'd2);
+      instr_later(8, 9, slots);
+    end else begin
+      // next hop in stage 5 and port in stage 8, both selector tables
+      tb.u_test.u_selprog.load_stages();
+    end
 
     stage_common(9, MATCH_KEYLESS, 0, 10, 0, 10, 10, 11'h7FF);
     clear_slots(slots);
@@ -307,15 +318,22 @@ module pzl_test_prog
     instr_later(11, 13, slots);
   endtask
 
-  task automatic load_action_data();
+  task automatic load_action_data(input bit selectors = 1'b0);
     /*verilator no_inline_task*/
     tb.u_drv.ad_write(4, 7, {160'd0, 32'hFFFF_0000, 64'd0});
     for (int i = 0; i < NumMacs; i++) begin
       tb.u_drv.ad_write(0, 16 + i, {192'd0, 32'hA000_0000 | 32'(i), 32'(i + 1)});
     end
+    // a route's group descriptor in field 4, shared by the routes of the group
     for (int i = 0; i < NumIps; i++) begin
       tb.u_drv.ad_write(1, 100 + i, {
-                        128'd0, 32'(i) * 32'h0101_0101, 24'd0, 8'(i % 3), 64'(16'h40 + 16'(i))});
+                        96'd0,
+                        selectors ? tb.u_test.u_selprog.route_desc(i) : 32'd0,
+                        32'(i) * 32'h0101_0101,
+                        24'd0,
+                        8'(i % 3),
+                        64'(16'h40 + 16'(i))
+                        });
     end
     for (int i = 0; i < 4; i++) begin
       tb.u_drv.ad_write(2, 200 + i, {224'd0, 32'h5A5A_0000 | 32'(i)});
@@ -323,6 +341,7 @@ module pzl_test_prog
     for (int i = 0; i < NumPorts; i++) begin
       tb.u_drv.ad_write(11, 300 + i, {224'd0, 16'hC000 | 16'(i), 16'h0100 + 16'(i)});
     end
+    if (selectors) tb.u_test.u_selprog.load_action_data();
   endtask
 
   task automatic insert_entries(input int unsigned num_ips = NumIps);
@@ -415,18 +434,21 @@ module pzl_test_prog
   // the whole L2/L3 program, all 12 stages executing, then enable
   task automatic load_l2l3(input bit deep, input int unsigned rate = 65536,
                            input int unsigned burst = 16, input int unsigned row_mask_s1 = 11'h7FF,
-                           input int unsigned num_ips = NumIps);
+                           input int unsigned num_ips = NumIps, input bit selectors = 1'b0);
     /*verilator no_inline_task*/
     // Commands are held until initialization is done, so every register write goes
     // first and overlaps the initialization, and the table writes follow.
+    if (selectors) tb.u_test.u_selprog.plan(num_ips);
     load_parser();
-    load_stages(row_mask_s1);
+    load_stages(row_mask_s1, selectors);
+    if (selectors) tb.u_test.u_selprog.load_live();
     load_deparser();
     load_digest(rate, burst);
     load_instructions();
-    load_action_data();
+    load_action_data(selectors);
     tb.u_drv.flip(12'hFFF);
     insert_entries(num_ips);
+    if (selectors) tb.u_test.u_selprog.load_buckets();
     tb.u_drv.wait_cmd_idle();
     tb.u_drv.wait_idle();
     tb.u_drv.set_ctrl(1'b0, deep, 4'd0);
