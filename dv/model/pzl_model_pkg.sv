@@ -37,15 +37,16 @@ package pzl_model_pkg;
     bit [NUM_CONT-1:0] valid;
   } model_phv_t;
 
-  // phv is the parser output, then the output PHV of the last stage done
+  // selector lookup of one packet; slot and way name the bucket taken
   typedef struct {
-    model_phv_t          phv;
-    bit [3:0]            next_table;
-    bit [NUM_STAGES-1:0] bank;
-    model_phv_t          match_phv[NUM_STAGES];
-    model_phv_t          action_phv[NUM_STAGES];
-    model_phv_t          out_phv[NUM_STAGES];
-  } pkt_ctx_t;
+    bit                 desc_valid;
+    bit [31:0]          desc;
+    bit [SEL_IDX_W-1:0] index;
+    sel_choice_e        choice;
+    int unsigned        slot;
+    int unsigned        way;
+    sel_bucket_t        bucket;
+  } sel_result_t;
 
   typedef struct {
     bit                   ran;
@@ -55,6 +56,8 @@ package pzl_model_pkg;
     bit                   tern_hit;
     int                   tern_index;
     bit                   tern_outside;
+    bit                   selector;
+    sel_result_t          sel;
     bit [ACTION_ID_W-1:0] action;
     bit [AD_ADDR_W-1:0]   ad_addr;
     bit [RES_IDX_W-1:0]   res_idx;
@@ -65,6 +68,26 @@ package pzl_model_pkg;
     bit                   metered;
     bit [1:0]             color;
   } match_res_t;
+
+  // phv is the parser output, then the output PHV of the last stage done; accept is the
+  // clock that accepted the header, -1 when unknown
+  typedef struct {
+    model_phv_t          phv;
+    bit [3:0]            next_table;
+    bit [NUM_STAGES-1:0] bank;
+    longint              accept;
+    model_phv_t          match_phv[NUM_STAGES];
+    model_phv_t          action_phv[NUM_STAGES];
+    model_phv_t          out_phv[NUM_STAGES];
+    match_res_t          result[NUM_STAGES];
+  } pkt_ctx_t;
+
+  // a LIVE word that packets see from clock from on
+  typedef struct {
+    longint from;
+    int unsigned  word;
+    bit [31:0]    value;
+  } live_change_t;
 
   typedef enum int {
     REG_NONE,
@@ -188,6 +211,50 @@ package pzl_model_pkg;
     return (crc[EXACT_ROW_W-1:0] & mask) | base;
   endfunction
 
+  // selector
+
+  // 14-bit window of the chosen way's CRC, a window above 18 taken as 18
+  function automatic bit [SEL_IDX_W-1:0] sel_hash(bit [EXACT_KEY_W-1:0] key, bit crc_way,
+                                                  bit [31:0] seed, bit [SEL_WINDOW_W-1:0] window);
+    bit [31:0] crc;
+    int unsigned low;
+    crc = hash_crc32(key ^ {4{seed}}, crc_way ? HASH_POLY1 : HASH_POLY0);
+    low = (window > SEL_WINDOW_MAX) ? SEL_WINDOW_MAX : window;
+    return crc[low+:SEL_IDX_W];
+  endfunction
+
+  function automatic int unsigned sel_size(bit [31:0] desc);
+    int unsigned size;
+    size = desc[SEL_DESC_SIZE_LSB+:SEL_SIZE_W];
+    return (size > SEL_SIZE_MAX) ? SEL_SIZE_MAX : size;
+  endfunction
+
+  function automatic bit [SEL_IDX_W-1:0] sel_group_mask(bit [31:0] desc);
+    return SEL_IDX_W'((1 << sel_size(desc)) - 1);
+  endfunction
+
+  function automatic bit [SEL_IDX_W-1:0] sel_index(bit [31:0] desc, bit [SEL_IDX_W-1:0] hash);
+    bit [SEL_IDX_W-1:0] mask;
+    mask = sel_group_mask(desc);
+    return (desc[SEL_IDX_W-1:0] & ~mask) | (hash & mask);
+  endfunction
+
+  // slot of the packet's way-0 row that belongs to its group
+  function automatic bit sel_group_slot(bit [31:0] desc, bit [SEL_IDX_W-1:0] index,
+                                        int unsigned slot);
+    bit [SEL_SLOT_W-1:0] mask;
+    mask = SEL_SLOT_W'(sel_group_mask(desc));
+    return (SEL_SLOT_W'(slot) & ~mask) == (index[SEL_SLOT_W-1:0] & ~mask);
+  endfunction
+
+  function automatic sel_bucket_t sel_row_bucket(bit [EXACT_RAM_W-1:0] row, int unsigned slot);
+    return sel_bucket_t'(row[SEL_BUCKET_W*slot+:SEL_BUCKET_W]);
+  endfunction
+
+  function automatic bit sel_usable(sel_bucket_t bucket, bit [LIVE_BITS-1:0] live);
+    return bucket.valid && live[bucket.live_idx];
+  endfunction
+
   // vliw alu
 
   function automatic bit [31:0] width_mask(int unsigned width);
@@ -295,6 +362,11 @@ package pzl_model_pkg;
     bit [METER_ROW_W-1:0] meter_ram[NUM_STAGES][METER_ROWS];
     bit touched[NUM_STAGES][STATE_TABLES][int unsigned];
 
+    // LIVE as written, the words that packets read, and writes that packets have not reached
+    bit [31:0] live_reg[NUM_STAGES][LIVE_WORDS];
+    bit [31:0] live_seen[NUM_STAGES][LIVE_WORDS];
+    live_change_t live_q[NUM_STAGES][$];
+
     // deparser and digest
     bit [31:0] emit_reg[EMIT_ENTRIES];
     bit [31:0] digest_field[DIGEST_TYPES][DIGEST_FIELDS];
@@ -316,6 +388,8 @@ package pzl_model_pkg;
     int unsigned ctrl_slots;
     int unsigned unclaimed_slots;
     int unsigned digests;
+    longint unsigned sel_tally[NUM_STAGES][4];
+    longint unsigned sel_undescribed[NUM_STAGES];
     model_phv_t last_phv;
     match_res_t last_result[NUM_STAGES];
     pkt_ctx_t last_ctx;
@@ -358,7 +432,14 @@ package pzl_model_pkg;
       foreach (meter_ram[k, r]) meter_ram[k][r] = 0;
       for (int k = 0; k < NUM_STAGES; k++) begin
         for (int t = 0; t < STATE_TABLES; t++) touched[k][t].delete();
+        live_q[k].delete();
+        sel_undescribed[k] = 0;
       end
+      foreach (live_reg[k, n]) begin
+        live_reg[k][n]  = 0;
+        live_seen[k][n] = 0;
+      end
+      foreach (sel_tally[k, c]) sel_tally[k][c] = 0;
       foreach (emit_reg[i]) emit_reg[i] = 0;
       foreach (digest_field[t, i]) digest_field[t][i] = 0;
       digest_rate = 24'd65536;
@@ -446,6 +527,7 @@ package pzl_model_pkg;
           return REG_RW;
         end
         if (offset == SREG_STATUS) return REG_RO;
+        if (offset >= SREG_LIVE && offset < SREG_LIVE + 4 * LIVE_WORDS) return REG_RW;
         return REG_NONE;
       end
       if (addr[19:12] == DEPARSER_BASE[19:12]) begin
@@ -501,7 +583,7 @@ package pzl_model_pkg;
       if (offset >= SREG_SALU && offset < SREG_SALU + SALU_SPAN * NUM_SALU)
         return ((offset % SALU_INSTR_SPAN) == 12) ? 32'h0000_FFFF : 32'hFFFF_FFFF;
       case (offset)
-        SREG_TABLE_CTRL: return 32'h0000_0007;
+        SREG_TABLE_CTRL: return 32'h0000_000F;
         SREG_EXACT_KEY: return 32'h0000_001F;
         SREG_NEXT_TABLE: return 32'h0000_00FF;
         SREG_MISS_ACTION: return 32'h000F_FF1F;
@@ -510,6 +592,7 @@ package pzl_model_pkg;
         SREG_WAY0_ROWS, SREG_WAY1_ROWS: return 32'h07FF_07FF;
         SREG_TERN_KEY: return 32'h0000_003F;
         SREG_TERN_RANGE: return 32'h0000_FFFF;
+        SREG_SELECT: return 32'h001F_01FF;
         SREG_GW_CTRL: return 32'h0000_00F1;
         SREG_GW_TABLE: return 32'hFFFF_FFFF;
         default: return 32'h0;
@@ -581,6 +664,7 @@ package pzl_model_pkg;
       end else begin
         stage = addr[19:12] - STAGE_BASE[19:12];
         if (offset == SREG_DEPENDENCY) dependency[stage] = data[1:0];
+        else if (offset >= SREG_LIVE) live_set(stage, (offset - SREG_LIVE) / 4, data);
         else stage_reg[stage][!active[stage]][offset/4] = data;
       end
     endfunction
@@ -629,6 +713,7 @@ package pzl_model_pkg;
       stage = addr[19:12] - STAGE_BASE[19:12];
       if (offset == SREG_DEPENDENCY) return {30'h0, dependency[stage]};
       if (offset == SREG_STATUS) return {31'h0, active[stage]};
+      if (offset >= SREG_LIVE) return live_reg[stage][(offset-SREG_LIVE)/4];
       if (offset == SREG_TERN_RANGE) return tern_range_read(stage, !active[stage]);
       return stage_reg[stage][!active[stage]][offset/4];
     endfunction
@@ -644,6 +729,60 @@ package pzl_model_pkg;
                   clipped);
       word[TERN_RANGE_CLIPPED_BIT] = clipped;
       return word;
+    endfunction
+
+    // liveness
+
+    // a write that every packet modelled from now on sees
+    function void live_set(int unsigned stage, int unsigned word, bit [31:0] value);
+      live_reg[stage][word]  = value;
+      live_seen[stage][word] = value;
+      for (int i = live_q[stage].size() - 1; i >= 0; i--) begin
+        if (live_q[stage][i].word == word) live_q[stage].delete(i);
+      end
+    endfunction
+
+    // A ring write whose response is first valid in clock response. Stage k holds the new
+    // word from clock response - 14 + k, so a packet that reads LIVE in that clock or later
+    // sees it.
+    function void live_write(bit [19:0] addr, bit [31:0] data, longint response);
+      live_change_t change;
+      int unsigned stage;
+      bit [11:0] offset;
+      stage  = addr[19:12] - STAGE_BASE[19:12];
+      offset = {addr[11:2], 2'b00};
+      if (stage >= NUM_STAGES || offset < SREG_LIVE || offset >= SREG_LIVE + 4 * LIVE_WORDS) begin
+        reg_write(addr, data);
+        return;
+      end
+      change.from = response - 14 + longint'(stage);
+      change.word = (offset - SREG_LIVE) / 4;
+      change.value = data;
+      live_reg[stage][change.word] = data;
+      live_q[stage].push_back(change);
+    endfunction
+
+    // clock in which a header accepted in clock accept reads LIVE of a stage
+    function longint live_clock(int unsigned stage, longint accept);
+      longint clock;
+      clock = accept + (ctrl_deep ? LAT_PARSER_DEEP : LAT_PARSER_SHALLOW) + 6;
+      for (int k = 1; k <= int'(stage); k++) clock += dependency_clocks(dependency[k]);
+      return clock;
+    endfunction
+
+    // the vector as a packet reads it in clock, every write if the clock is unknown
+    function bit [LIVE_BITS-1:0] live_vector(int unsigned stage, longint clock = -1);
+      bit [LIVE_BITS-1:0] vector;
+      while (live_q[stage].size() != 0 && (clock < 0 || live_q[stage][0].from <= clock)) begin
+        live_seen[stage][live_q[stage][0].word] = live_q[stage][0].value;
+        void'(live_q[stage].pop_front());
+      end
+      for (int n = 0; n < LIVE_WORDS; n++) vector[32*n+:32] = live_seen[stage][n];
+      return vector;
+    endfunction
+
+    function bit live_bit(int unsigned stage, int unsigned index);
+      return live_reg[stage][index/32][index%32];
     endfunction
 
     // errors: the status bit, and the counter saturating, except for digest drops
@@ -676,7 +815,7 @@ package pzl_model_pkg;
       cfg = '0;
       word = stage_reg[stage][bank][SREG_TABLE_CTRL/4];
       cfg.enable = word[0];
-      cfg.kind = match_kind_e'(word[2:1]);
+      cfg.kind = match_kind_e'(word[MATCH_KIND_W:1]);
       cfg.key_len = stage_reg[stage][bank][SREG_EXACT_KEY/4][4:0];
       word = stage_reg[stage][bank][SREG_NEXT_TABLE/4];
       cfg.hit_next = word[3:0];
@@ -700,6 +839,10 @@ package pzl_model_pkg;
       word = stage_reg[stage][bank][SREG_TERN_RANGE/4];
       cfg.tern_first = word[7:0];
       cfg.tern_count = word[15:8];
+      word = stage_reg[stage][bank][SREG_SELECT/4];
+      cfg.sel_desc = word[7:0];
+      cfg.sel_crc = word[8];
+      cfg.sel_window = word[20:16];
       for (int j = 0; j < TERN_KEY_BYTES; j++) begin
         cfg.tern_sel[j] = stage_reg[stage][bank][SREG_TERN_KEY_SEL/4+j][8:0];
       end
@@ -951,10 +1094,13 @@ package pzl_model_pkg;
 
     // packets
 
-    function void packet(hdr_in_t h, output tm_out_t exp, output digest_rec_t dig);
+    // accept is the clock that accepted the header, which decides the LIVE words it reads
+    function void packet(hdr_in_t h, output tm_out_t exp, output digest_rec_t dig,
+                         input longint accept = -1);
       pkt_ctx_t ctx;
       packets++;
       ingress(h, ctx);
+      ctx.accept = accept;
       parse(h, ctx);
       for (int k = 0; k < NUM_STAGES; k++) stage_run(k, ctx);
       last_phv = ctx.phv;
@@ -1150,7 +1296,8 @@ package pzl_model_pkg;
           result.skipped = 1;
           ctx.next_table = cfg.gw.skip_next;
         end else begin
-          result = stage_match(stage, bank, cfg, match_phv);
+          result = stage_match(stage, bank, cfg, match_phv,
+                               (ctx.accept < 0) ? -1 : live_clock(stage, ctx.accept));
           result.ran = 1;
           result.pred[PRED_GATEWAY] = outcome[0];
           ctx.next_table = result.next_table;
@@ -1160,6 +1307,7 @@ package pzl_model_pkg;
         end
       end
       last_result[stage] = result;
+      ctx.result[stage] = result;
       ctx.match_phv[stage] = match_phv;
       ctx.action_phv[stage] = action_phv;
       ctx.out_phv[stage] = out_phv;
@@ -1284,14 +1432,78 @@ package pzl_model_pkg;
       return -1;
     endfunction
 
-    function match_res_t stage_match(int unsigned stage, bit bank, stage_cfg_t cfg,
-                                     model_phv_t phv);
+    // a bucket of a way, by its 14-bit index
+    function sel_bucket_t bucket(int unsigned stage, int unsigned way, int unsigned index);
+      return sel_row_bucket(exact_ram[stage][way][index/SEL_BUCKETS_PER_ROW],
+                            index % SEL_BUCKETS_PER_ROW);
+    endfunction
+
+    // the bucket a packet takes: primary, backup, lowest usable primary of its group in the
+    // way-0 row, or none
+    function sel_result_t select_lookup(int unsigned stage, stage_cfg_t cfg, model_phv_t phv,
+                                        bit [LIVE_BITS-1:0] live);
+      sel_result_t result;
+      bit [EXACT_RAM_W-1:0] primaries;
+      bit [EXACT_RAM_W-1:0] backups;
+      sel_bucket_t candidate;
+      result = '{default: '0};
+      result.choice = SEL_MISS;
+      result.desc_valid = cont_valid(phv, cfg.sel_desc);
+      if (!result.desc_valid) return result;
+      result.desc = cont_get(phv, cfg.sel_desc);
+      result.index = sel_index(
+          result.desc,
+          sel_hash(
+              exact_key(cfg, phv), cfg.sel_crc, cfg.sel_crc ? cfg.seed1 : cfg.seed0, cfg.sel_window)
+      );
+      primaries = exact_ram[stage][0][result.index/SEL_BUCKETS_PER_ROW];
+      backups = exact_ram[stage][1][result.index/SEL_BUCKETS_PER_ROW];
+      result.slot = result.index % SEL_BUCKETS_PER_ROW;
+      candidate = sel_row_bucket(primaries, result.slot);
+      if (sel_usable(candidate, live)) begin
+        result.choice = SEL_PRIMARY;
+        result.bucket = candidate;
+        return result;
+      end
+      candidate = sel_row_bucket(backups, result.slot);
+      if (sel_usable(candidate, live)) begin
+        result.choice = SEL_BACKUP;
+        result.way = 1;
+        result.bucket = candidate;
+        return result;
+      end
+      for (int t = 0; t < SEL_BUCKETS_PER_ROW; t++) begin
+        candidate = sel_row_bucket(primaries, t);
+        if (sel_group_slot(result.desc, result.index, t) && sel_usable(candidate, live)) begin
+          result.choice = SEL_FALLBACK;
+          result.slot   = t;
+          result.bucket = candidate;
+          return result;
+        end
+      end
+      return result;
+    endfunction
+
+    // live_at is the clock in which the packet reads LIVE, -1 for every write made so far
+    function match_res_t stage_match(int unsigned stage, bit bank, stage_cfg_t cfg, model_phv_t phv,
+                                     longint live_at = -1);
       match_res_t result;
       exact_entry_t entry;
       bit [31:0] fields;
       bit [4:0] next;
       result = '{default: '0};
       result.tern_index = -1;
+      if (cfg.kind == MATCH_SELECT) begin
+        result.selector = 1;
+        result.sel = select_lookup(stage, cfg, phv, live_vector(stage, live_at));
+        if (!result.sel.desc_valid) sel_undescribed[stage]++;
+        sel_tally[stage][result.sel.choice]++;
+        if (result.sel.choice != SEL_MISS) begin
+          result.action  = result.sel.bucket.action;
+          result.ad_addr = result.sel.bucket.ad_addr;
+          result.res_idx = result.sel.index;
+        end
+      end
       if (cfg.kind == MATCH_EXACT || cfg.kind == MATCH_EXACT_TERNARY) begin
         result.exact_hit = exact_lookup(stage, bank, cfg, exact_key(cfg, phv), entry);
         if (result.exact_hit) begin
@@ -1311,7 +1523,8 @@ package pzl_model_pkg;
           result.res_idx = fields[30:17];
         end
       end
-      result.hit = result.exact_hit || result.tern_hit;
+      result.hit = result.exact_hit || result.tern_hit ||
+          (result.selector && result.sel.choice != SEL_MISS);
       if (!result.hit) begin
         result.action = cfg.miss_action;
         result.ad_addr = cfg.miss_ad_addr;
@@ -1586,6 +1799,15 @@ package pzl_model_pkg;
 
     function bit [3:0] first_table();
       return ctrl_first_table;
+    endfunction
+
+    // selector lookups of a stage since reset, by choice, and those without a descriptor
+    function longint unsigned sel_count(int unsigned stage, sel_choice_e choice);
+      return sel_tally[stage][choice];
+    endfunction
+
+    function longint unsigned sel_no_desc(int unsigned stage);
+      return sel_undescribed[stage];
     endfunction
 
     // match result and bank of each stage for the last packet
