@@ -7,7 +7,7 @@ module tb_model;
   import pzl_programs_pkg::*;
   import pzl_hex_reader_pkg::*;
 
-  localparam int unsigned EXPECTED_CHECKS = 465;
+  localparam int unsigned EXPECTED_CHECKS = 532;
 
   int unsigned checks;
   int unsigned failures;
@@ -358,7 +358,7 @@ module tb_model;
     check_value(model.reg_read(DIGEST_BASE + GREG_BURST), 16, "BURST reset value");
     check(!model.reg_okay(GLOBAL_BASE + REG_STATUS, 1), "write to read-only answers SLVERR");
     check(!model.reg_okay(stage_addr(12, SREG_TABLE_CTRL), 0), "stage 12 has no registers");
-    check(!model.reg_okay(stage_addr(0, 12'h02C), 1), "hole in stage registers");
+    check(!model.reg_okay(stage_addr(0, 12'h030), 1), "hole in stage registers");
     check(!model.reg_okay(GLOBAL_BASE + REG_CTRL, 1, 4'h7), "partial strobe");
   endtask
 
@@ -1743,7 +1743,7 @@ module tb_model;
       check_value(model.reg_read(stage_addr(11, offsets[i])), want[i], $sformatf(
                   "fields of %03h", offsets[i]));
     end
-    holes = '{12'h02C, 12'h120, 12'h13C, 12'h148, 12'h18C, 12'h1BC, 12'h220, 12'h2C0};
+    holes = '{12'h030, 12'h120, 12'h13C, 12'h148, 12'h18C, 12'h1BC, 12'h220, 12'h2C0};
     foreach (holes[i]) begin
       check(!model.reg_okay(stage_addr(11, holes[i]), 0), $sformatf("hole %03h", holes[i]));
     end
@@ -1756,6 +1756,251 @@ module tb_model;
         bank1.salu[1][3].const1 == '1 && bank1.salu[1][3].out_cont == 8'hFF &&
           bank0.salu[1][3].ctrl == 32'h1234_5678 && bank0.salu[1][3].const1 == 0,
         "SALU instructions banked");
+  endtask
+
+  // selector: bucket rows, descriptors and liveness, with the hashes from polynomial division
+  // of key * x^32 computed outside the simulator
+
+  localparam bit [31:0] SEL_SEED0 = 32'h1357_9BDF;
+  localparam bit [31:0] SEL_SEED1 = 32'h2468_ACE0;
+  localparam bit [11:0] SEL_LIVE = 12'h840;
+
+  // {valid, action, ad_addr, live_idx, reserved} at bits 39, 38:34, 33:22, 21:13, 12:0
+  function automatic bit [39:0] sel_bucket_bits(bit valid, bit [4:0] action, bit [11:0] ad_addr,
+                                                bit [8:0] live_idx, bit [12:0] reserved = 0);
+    return (40'(valid) << 39) | (40'(action) << 34) | (40'(ad_addr) << 22) |
+        (40'(live_idx) << 13) | 40'(reserved);
+  endfunction
+
+  function automatic void sel_row(pzl_model model, int unsigned stage, int unsigned way,
+                                  int unsigned row, bit [39:0] buckets[8]);
+    bit [CTRL_DATA_BITS-1:0] data;
+    data = '0;
+    for (int b = 0; b < 8; b++) data[40*b+:40] = buckets[b];
+    void'(table_op(model, OP_WRITE, stage, TBL_EXACT, (way << 11) | row, data));
+  endfunction
+
+  // selector in a stage, keyed on W1 and with its descriptor in W0
+  function automatic void sel_stage(pzl_model model, int unsigned stage);
+    stage_set(model, stage, SREG_TABLE_CTRL, 32'h9);
+    stage_set(model, stage, SREG_EXACT_KEY, 4);
+    for (int j = 0; j < 4; j++) stage_set(model, stage, SREG_EXACT_KEY_SEL + 4 * j, 260 + j);
+    stage_set(model, stage, SREG_HASH_SEED0, SEL_SEED0);
+    stage_set(model, stage, SREG_HASH_SEED1, SEL_SEED1);
+    stage_set(model, stage, SREG_SELECT, W_BASE);
+    stage_set(model, stage, SREG_NEXT_TABLE, 32'h95);
+    stage_set(model, stage, SREG_MISS_ACTION, 32'h000A_B02);
+    stage_set(model, stage, SREG_MISS_RESOURCE, 32'h77);
+  endfunction
+
+  // a hit of the stage: choice, action, action-data address and resource index
+  function automatic void sel_expect(pzl_model model, int unsigned stage, sel_choice_e choice,
+                                     bit [4:0] action, bit [11:0] ad_addr, bit [13:0] res_idx,
+                                     string what);
+    match_res_t r;
+    r = model.last_match(stage);
+    check_value(model.last_ctx.result[stage].sel.choice, choice, {what, ": choice"});
+    check_value({r.hit, r.action, r.ad_addr, r.res_idx, r.next_table}, {
+                (choice != SEL_MISS), action, ad_addr, res_idx, (choice != SEL_MISS) ? 4'h5 : 4'h9},
+                {what, ": result"});
+  endfunction
+
+  task automatic test_select();
+    pzl_model model;
+    bit [39:0] row[8];
+    bit [39:0] empty[8];
+    hdr_in_t h;
+    tm_out_t out;
+    digest_rec_t dig;
+    longint unsigned undescribed;
+    model = word_model();
+    sel_stage(model, 0);
+    foreach (empty[b]) empty[b] = '0;
+
+    // key C0A80001: way-0 CRC 8EFBAEAC, window 0 gives 2EAC; group of 8 at 0x100, index 0x104
+    foreach (row[b]) row[b] = '0;
+    row[0] = sel_bucket_bits(0, 8, 12'h088, 42);
+    row[1] = sel_bucket_bits(1, 6, 12'h011, 40);
+    row[4] = sel_bucket_bits(1, 3, 12'h155, 37, 13'h1ABC);
+    row[6] = sel_bucket_bits(1, 7, 12'h066, 41);
+    sel_row(model, 0, 0, 12'h20, row);
+    foreach (row[b]) row[b] = '0;
+    row[4] = sel_bucket_bits(1, 4, 12'h244, 38);
+    sel_row(model, 0, 1, 12'h20, row);
+    model.reg_write(stage_addr(0, SEL_LIVE + 4), 32'h760);
+    run(model, word_header(32'h0003_0100, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_PRIMARY, 3, 12'h155, 14'h104, "primary");
+    model.reg_write(stage_addr(0, SEL_LIVE + 4), 32'h740);
+    run(model, word_header(32'h0003_0100, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_BACKUP, 4, 12'h244, 14'h104, "backup");
+    model.reg_write(stage_addr(0, SEL_LIVE + 4), 32'h700);
+    run(model, word_header(32'h0003_0100, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_FALLBACK, 6, 12'h011, 14'h104, "fallback to the lowest slot");
+    model.reg_write(stage_addr(0, SEL_LIVE + 4), 32'h600);
+    run(model, word_header(32'h0003_0100, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_FALLBACK, 7, 12'h066, 14'h104, "fallback past a dead slot");
+    model.reg_write(stage_addr(0, SEL_LIVE + 4), 32'h400);
+    run(model, word_header(32'h0003_0100, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_MISS, 2, 12'h0AB, 14'h77, "invalid bucket live, the rest dead");
+    check(model.sel_count(0, SEL_PRIMARY) == 1 && model.sel_count(0, SEL_BACKUP
+          ) == 1 && model.sel_count(0, SEL_FALLBACK) == 2 && model.sel_count(0, SEL_MISS) == 1,
+          "choices counted");
+
+    // groups of 4 and 2 in the same row: base bits under the mask are ignored, and only the
+    // group's own slots fall back (4 to 7, then 4 and 5)
+    model.reg_write(stage_addr(0, SEL_LIVE + 4), 32'h700);
+    run(model, word_header(32'h0002_0106, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_FALLBACK, 7, 12'h066, 14'h104, "group of 4 at an unaligned base");
+    run(model, word_header(32'h0001_0105, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_MISS, 2, 12'h0AB, 14'h77, "group of 2, its other slot empty");
+
+    // a group of one bucket at 0x123, row 0x24 slot 3, with a usable bucket beside it
+    foreach (row[b]) row[b] = '0;
+    row[2] = sel_bucket_bits(1, 13, 12'h013, 40);
+    row[3] = sel_bucket_bits(1, 14, 12'h014, 50);
+    sel_row(model, 0, 0, 12'h24, row);
+    run(model, word_header(32'h0000_0123, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_MISS, 2, 12'h0AB, 14'h77, "size 0 has no other slot");
+    model.reg_write(stage_addr(0, SEL_LIVE + 4), 32'h4_0700);
+    run(model, word_header(32'h0000_0123, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_PRIMARY, 14, 12'h014, 14'h123, "size 0 primary");
+
+    // key 0A000001: way-0 CRC 6578046F; sizes 14 and 15 index 0x046F whatever the base
+    foreach (row[b]) row[b] = '0;
+    row[7] = sel_bucket_bits(1, 9, 12'h909, 40);
+    sel_row(model, 0, 0, 12'h08D, row);
+    run(model, word_header(32'h000E_3FFF, 32'h0A00_0001));
+    sel_expect(model, 0, SEL_PRIMARY, 9, 12'h909, 14'h046F, "size 14");
+    run(model, word_header(32'h000F_0000, 32'h0A00_0001));
+    sel_expect(model, 0, SEL_PRIMARY, 9, 12'h909, 14'h046F, "size 15 as 14");
+    run(model, word_header(32'hFFFE_C000, 32'h0A00_0001));
+    sel_expect(model, 0, SEL_PRIMARY, 9, 12'h909, 14'h046F, "descriptor bits outside the fields");
+
+    // window 25 counts as 18: C0A80001 gives 8EFBAEAC[31:18] = 0x23BE, row 0x477 slot 6
+    foreach (row[b]) row[b] = '0;
+    row[6] = sel_bucket_bits(1, 10, 12'hA0A, 40);
+    sel_row(model, 0, 0, 12'h477, row);
+    stage_set(model, 0, SREG_SELECT, 32'h0019_0000 | W_BASE);
+    run(model, word_header(32'h000E_0000, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_PRIMARY, 10, 12'hA0A, 14'h23BE, "window above 18");
+    stage_set(model, 0, SREG_SELECT, 32'h0012_0000 | W_BASE);
+    run(model, word_header(32'h000E_0000, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_PRIMARY, 10, 12'hA0A, 14'h23BE, "window 18");
+
+    // way-1 CRC with its own seed: D3054E73, window 9 gives 0x02A7, row 0x54 slot 7
+    foreach (row[b]) row[b] = '0;
+    row[7] = sel_bucket_bits(1, 11, 12'hB0B, 40);
+    sel_row(model, 0, 0, 12'h054, row);
+    stage_set(model, 0, SREG_SELECT, 32'h0009_0100 | W_BASE);
+    run(model, word_header(32'h000E_0000, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_PRIMARY, 11, 12'hB0B, 14'h02A7, "way-1 CRC");
+
+    // 12345678: 3CC7FE5B gives index 0x3E5B, whose counter pair is 0x1E5B and meter 0x25B
+    stage_set(model, 0, SREG_SELECT, W_BASE);
+    stage_set(model, 0, SREG_ACTION_MAP + 12, 32'h00C0_0000);
+    foreach (row[b]) row[b] = '0;
+    row[3] = sel_bucket_bits(1, 14, 12'h0E0, 40);
+    sel_row(model, 0, 0, 12'h7CB, row);
+    run(model, word_header(32'h000E_0000, 32'h1234_5678, 0, 0, 0, 300));
+    sel_expect(model, 0, SEL_PRIMARY, 14, 12'h0E0, 14'h3E5B, "index above the counter array");
+    check_row(model.counter_row(0, 'h1E5B), {64'd300, 64'd1}, "counter of the bucket index");
+    check(model.meter_row(0, 'h25B) != 0, "meter of the bucket index");
+
+    // descriptors that are not valid, and an 8-bit one zero-extended
+    undescribed = model.sel_no_desc(0);
+    stage_set(model, 0, SREG_SELECT, W_BASE + 10);
+    run(model, word_header(32'h0003_0100, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_MISS, 2, 12'h0AB, 14'h77, "descriptor container not valid");
+    stage_set(model, 0, SREG_SELECT, 224);
+    run(model, word_header(32'h0003_0100, 32'hC0A8_0001));
+    sel_expect(model, 0, SEL_MISS, 2, 12'h0AB, 14'h77, "descriptor select past the containers");
+    check_value(model.sel_no_desc(0) - undescribed, 2, "misses without a descriptor counted");
+    foreach (row[b]) row[b] = '0;
+    row[5] = sel_bucket_bits(1, 15, 12'h0F0, 40);
+    sel_row(model, 0, 0, 0, row);
+    stage_set(model, 0, SREG_SELECT, C_COLOR);
+    run(model, word_header(32'h0003_0100, 32'hC0A8_0001, 0, 0, 8'h05));
+    sel_expect(model, 0, SEL_PRIMARY, 15, 12'h0F0, 14'h005, "8-bit descriptor");
+
+    // kinds 5 to 7 read back and act as keyless
+    for (int kind = 5; kind < 8; kind++) begin
+      stage_set(model, 0, SREG_TABLE_CTRL, 1 | (kind << 1));
+      check_value(model.reg_read(stage_addr(0, SREG_TABLE_CTRL)), 1 | (kind << 1), $sformatf(
+                  "kind %0d read back", kind));
+      run(model, word_header(32'h0003_0100, 32'hC0A8_0001, 0, 0, 8'h05));
+      check_value({
+                  model.last_match(0).ran,
+                  model.last_match(0).hit,
+                  model.last_match(0).action,
+                  model.last_match(0).next_table
+                  }, {1'b1, 1'b0, 5'd2, 4'h9}, $sformatf("kind %0d takes the miss result", kind));
+    end
+
+    // LIVE: sixteen words of 32 bits, reset to zero, not banked
+    model = new();
+    check_value(model.reg_read(stage_addr(4, SEL_LIVE + 60)), 0, "LIVE reset value");
+    check(model.reg_okay(stage_addr(4, SEL_LIVE), 1) && model.reg_okay(
+          stage_addr(4, SEL_LIVE + 60), 0), "LIVE[0] and LIVE[15] answer");
+    check(!model.reg_okay(stage_addr(4, SEL_LIVE + 64), 0), "no register past LIVE[15]");
+    model.reg_write(stage_addr(4, SEL_LIVE + 60), '1);
+    model.reg_write(stage_addr(4, SEL_LIVE + 8), 32'h8000_0001);
+    model.flip(12'h010);
+    check_value(
+        {model.reg_read(stage_addr(4, SEL_LIVE + 60)), model.reg_read(stage_addr(4, SEL_LIVE + 8))},
+        {32'hFFFF_FFFF, 32'h8000_0001}, "LIVE read back across a flip");
+    check(model.live_bit(4, 511) && model.live_bit(4, 64) && model.live_bit(4, 95
+          ) && !model.live_bit(4, 96), "LIVE bit numbering");
+    model.reg_write(stage_addr(4, SREG_SELECT), '1);
+    model.reg_write(stage_addr(4, SREG_TABLE_CTRL), '1);
+    check_value(
+        {model.reg_read(stage_addr(4, SREG_SELECT)), model.reg_read(stage_addr(4, SREG_TABLE_CTRL))
+        }, {32'h001F_01FF, 32'h0000_000F}, "SELECT and TABLE_CTRL fields");
+  endtask
+
+  // A LIVE write whose response is first valid in clock 1000. Stage 0 holds it from clock 986
+  // and a packet reads it in clock a + 24 (shallow) or a + 44 (deep); stage 2 behind an
+  // action and a none stage holds it from 988 and reads in a + 28.
+  task automatic test_live_timing();
+    pzl_model model;
+    bit [39:0] row[8];
+    tm_out_t out;
+    digest_rec_t dig;
+    model = word_model();
+    sel_stage(model, 0);
+    foreach (row[b]) row[b] = '0;
+    row[4] = sel_bucket_bits(1, 3, 12'h155, 37);
+    sel_row(model, 0, 0, 12'h20, row);
+    row[4] = sel_bucket_bits(1, 4, 12'h244, 38);
+    sel_row(model, 0, 1, 12'h20, row);
+    model.reg_write(stage_addr(0, SEL_LIVE + 4), 32'h60);
+
+    model.live_write(stage_addr(0, SEL_LIVE + 4), 32'h40, 1000);
+    check_value(model.reg_read(stage_addr(0, SEL_LIVE + 4)), 32'h40, "timed LIVE write read back");
+    model.packet(word_header(32'h0003_0100, 32'hC0A8_0001), out, dig, 961);
+    sel_expect(model, 0, SEL_PRIMARY, 3, 12'h155, 14'h104, "accepted in 961, old word");
+    model.packet(word_header(32'h0003_0100, 32'hC0A8_0001), out, dig, 962);
+    sel_expect(model, 0, SEL_BACKUP, 4, 12'h244, 14'h104, "accepted in 962, new word");
+
+    model.reg_write(GLOBAL_BASE + REG_CTRL, 32'h2);
+    model.live_write(stage_addr(0, SEL_LIVE + 4), 32'h60, 2000);
+    model.packet(word_header(32'h0003_0100, 32'hC0A8_0001), out, dig, 1941);
+    sel_expect(model, 0, SEL_BACKUP, 4, 12'h244, 14'h104, "deep, accepted in 1941, old word");
+    model.packet(word_header(32'h0003_0100, 32'hC0A8_0001), out, dig, 1942);
+    sel_expect(model, 0, SEL_PRIMARY, 3, 12'h155, 14'h104, "deep, accepted in 1942, new word");
+
+    model = word_model();
+    sel_stage(model, 2);
+    foreach (row[b]) row[b] = '0;
+    row[4] = sel_bucket_bits(1, 3, 12'h155, 37);
+    sel_row(model, 2, 0, 12'h20, row);
+    model.reg_write(stage_addr(1, SREG_DEPENDENCY), 1);
+    model.reg_write(stage_addr(2, SREG_DEPENDENCY), 2);
+    model.reg_write(GLOBAL_BASE + REG_CTRL, 32'h20);
+    model.live_write(stage_addr(2, SEL_LIVE + 4), 32'h20, 1000);
+    model.packet(word_header(32'h0003_0100, 32'hC0A8_0001), out, dig, 959);
+    sel_expect(model, 2, SEL_MISS, 2, 12'h0AB, 14'h77, "stage 2, accepted in 959, old word");
+    model.packet(word_header(32'h0003_0100, 32'hC0A8_0001), out, dig, 960);
+    sel_expect(model, 2, SEL_PRIMARY, 3, 12'h155, 14'h104, "stage 2, accepted in 960, new word");
   endtask
 
   task automatic test_init();
@@ -2008,6 +2253,8 @@ module tb_model;
     test_counter();
     test_meter();
     test_stage_regs();
+    test_select();
+    test_live_timing();
     test_init();
     test_egress();
     if (failures == 0 && checks == EXPECTED_CHECKS) begin
