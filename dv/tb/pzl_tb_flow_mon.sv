@@ -26,6 +26,7 @@ module pzl_tb_flow_mon
     int     origin;
     int     target;
     int     last;
+    bit     seen_once;
     int     changes;
     bit     settled;
     longint packets;
@@ -55,8 +56,9 @@ module pzl_tb_flow_mon
   longint      step_backups = 0;
   step_log_t   steps        [$];
 
-  // packets per member while counting is on
-  bit          counting = 1'b0;
+  // packets per member, for outputs in clocks count_from to count_to - 1
+  longint      count_from = -1;
+  longint      count_to = -1;
   longint      member_packets [int];
 
   // flow of each output by its index since reset, while tracking is on
@@ -104,7 +106,8 @@ module pzl_tb_flow_mon
     flow_t f;
     f.origin = m;
     f.target = m;
-    f.last = -1;
+    f.last = 0;
+    f.seen_once = 1'b0;
     f.changes = 0;
     f.settled = 1'b0;
     f.packets = 0;
@@ -218,7 +221,7 @@ module pzl_tb_flow_mon
     end
     if (hop_backup || port_backup) step_backups++;
     seen = member(hop, port);
-    if (counting) begin
+    if (cycle >= count_from && cycle < count_to) begin
       if (member_packets.exists(seen)) member_packets[seen]++;
       else member_packets[seen] = 1;
     end
@@ -243,7 +246,7 @@ module pzl_tb_flow_mon
            member_name(flows[f].target)
            ));
     end
-    if (flows[f].last >= 0 && seen != flows[f].last) begin
+    if (flows[f].seen_once && seen != flows[f].last) begin
       flows[f].changes++;
       if (step_open && flows[f].changes > 1)
         fail($sformatf(
@@ -255,6 +258,7 @@ module pzl_tb_flow_mon
              ));
     end
     flows[f].last = seen;
+    flows[f].seen_once = 1'b1;
     flows[f].packets++;
     if (strict) flows[f].settled = 1'b1;
   endfunction

@@ -96,8 +96,8 @@ module pzl_tb_sb
   // clock a + P + 6 + D_k and sees a write whose response comes in clock r from
   // r - 14 + k on, which can be after the packet reached the parser. With defer set,
   // packets and control slots reach the model in stream order once every LIVE write that
-  // a packet can see has answered, and LIVE writes reach the model between the packets
-  // as that rule places them. Flips are not supported meanwhile.
+  // a packet can see has answered, and the model places each LIVE write by its response
+  // clock and each packet by its accept clock. Flips are not supported meanwhile.
   typedef struct {
     bit                        is_pkt;
     accepted_t                 a;
@@ -105,17 +105,16 @@ module pzl_tb_sb
     bit [CTRL_DATA_BITS-1:0]   data;
   } deferred_t;
 
-  typedef struct {
-    int unsigned      stage;
-    logic [19:0]      addr;
-    logic [31:0]      data;
-    longint           resp_cycle;
-  } live_write_t;
-
   bit                           defer = 1'b0;
   deferred_t                    defer_q              [$];
-  live_write_t                  live_q               [$];
-  longint                       live_applied = 0;
+  longint                       live_writes = 0;
+
+  // packets by the buckets that two selector stages chose, for those accepted in a window;
+  // the key is {hit, action-data address} of the first stage, then of the second
+  int unsigned                  pick_stage           [2] = '{0, 0};
+  longint                       pick_from = -1;
+  longint                       pick_to = -1;
+  longint                       pick_count           [bit [31:0]];
 
   initial begin
     model = new(DIRECTION);
@@ -138,9 +137,11 @@ module pzl_tb_sb
 
   // clocks from acceptance to the LIVE read of stage k, and the latest such read
   function automatic int live_read_offset(int unsigned stage);
-    int offset = (model.deep_mode() ? pzl_model_stage_pkg::LAT_PARSER_DEEP :
-                  pzl_model_stage_pkg::LAT_PARSER_SHALLOW) + 6;
-    for (int j = 1; j <= int'(stage); j++) offset += pzl_model_stage_pkg::dependency_clocks(model.dependency[j]);
+    int offset;
+    offset = (model.deep_mode() ? pzl_model_stage_pkg::LAT_PARSER_DEEP :
+              pzl_model_stage_pkg::LAT_PARSER_SHALLOW) + 6;
+    for (int j = 1; j <= int'(stage); j++)
+      offset += pzl_model_stage_pkg::dependency_clocks(model.dependency[j]);
     return offset;
   endfunction
 
@@ -148,27 +149,10 @@ module pzl_tb_sb
     return live_read_offset(NUM_STAGES - 1) + 14 - (NUM_STAGES - 1);
   endfunction
 
-  // the LIVE writes that a packet accepted in accept_cycle sees
-  function automatic void apply_live(longint accept_cycle);
-    live_write_t kept[$];
-    foreach (live_q[i]) begin
-      if (accept_cycle + live_read_offset(live_q[i].stage) >=
-          live_q[i].resp_cycle - 14 + longint'(live_q[i].stage)) begin
-        model.reg_write(live_q[i].addr, live_q[i].data);
-        live_applied++;
-      end else begin
-        kept.push_back(live_q[i]);
-      end
-    end
-    live_q = kept;
-  endfunction
-
-  function automatic void flush_live();
-    foreach (live_q[i]) begin
-      model.reg_write(live_q[i].addr, live_q[i].data);
-      live_applied++;
-    end
-    live_q.delete();
+  function automatic bit [15:0] pick_of(int unsigned stage);
+    match_res_t r;
+    r = model.last_match(stage);
+    return (r.selector && r.sel.choice != SEL_MISS) ? {1'b1, 15'(r.sel.bucket.ad_addr)} : 16'h0;
   endfunction
 
   function automatic void run_packet(accepted_t a);
@@ -176,7 +160,13 @@ module pzl_tb_sb
     digest_rec_t d;
     d.valid = 1'b0;
     e.exp = '{default: '0};
-    model.packet(a.hdr, e.exp, d);
+    model.packet(a.hdr, e.exp, d, a.cycle);
+    if (a.cycle >= pick_from && a.cycle < pick_to) begin
+      bit [31:0] key;
+      key = {pick_of(pick_stage[0]), pick_of(pick_stage[1])};
+      if (pick_count.exists(key)) pick_count[key]++;
+      else pick_count[key] = 1;
+    end
     e.accept_cycle = a.cycle;
     e.seq = a.seq;
     exp_q.push_back(e);
@@ -201,19 +191,15 @@ module pzl_tb_sb
 
   // deferred events that are due; every of them when all is set
   function automatic void run_deferred(bit all);
-    int wait_clocks = defer_clocks();
+    int wait_clocks;
+    wait_clocks = defer_clocks();
     while (defer_q.size() != 0 &&
            (all || !defer_q[0].is_pkt || defer_q[0].a.cycle + wait_clocks <= i_cycle)) begin
       deferred_t ev;
       ev = defer_q.pop_front();
-      if (ev.is_pkt) begin
-        apply_live(ev.a.cycle);
-        run_packet(ev.a);
-      end else begin
-        run_ctrl(ev.ctrl, ev.data);
-      end
+      if (ev.is_pkt) run_packet(ev.a);
+      else run_ctrl(ev.ctrl, ev.data);
     end
-    if (all) flush_live();
   endfunction
 
   function automatic void new_program(int spec_latency);
@@ -360,12 +346,8 @@ module pzl_tb_sb
         data = write_data_q[0];
         if (addr == GLOBAL_BASE + 20'(REG_CMD_ADDR)) cmd_addr = data[15:0];
         if (owns_write(addr)) begin
-          live_write_t w;
-          w.stage = (addr - STAGE_BASE) / STAGE_STRIDE;
-          w.addr = addr;
-          w.data = data;
-          w.resp_cycle = i_cycle;
-          live_q.push_back(w);
+          model.live_write(addr, data, i_cycle);
+          live_writes++;
         end
         if (addr == GLOBAL_BASE + 20'(REG_CMD)) begin
           commands++;

@@ -161,12 +161,18 @@ module pzl_test_prog_select
     return route_group.exists(route) ? group[route_group[route]].word : 32'h0;
   endfunction
 
+  function automatic void clear_table(int unsigned t);
+    for (int unsigned w = 0; w < 2; w++) begin
+      for (int unsigned i = 0; i < Buckets; i++) bucket[t][w][i] = '0;
+    end
+    for (int unsigned r = 0; r < EXACT_ROWS; r++) row_used[t][r] = 1'b0;
+  endfunction
+
   // bucket layouts at load
   function automatic void layout_ecmp();
     int unsigned n;
     int unsigned base;
-    foreach (bucket[ECMP, w, i]) bucket[ECMP][w][i] = '0;
-    foreach (row_used[ECMP, r]) row_used[ECMP][r] = 1'b0;
+    clear_table(ECMP);
 
     // main group: primaries round robin, backups another member drawn along the group
     n = 1 << group[GMain].size;
@@ -204,8 +210,7 @@ module pzl_test_prog_select
 
   // one group of 16 buckets per next hop, ports round robin, backup the next port
   function automatic void layout_lag();
-    foreach (bucket[LAG, w, i]) bucket[LAG][w][i] = '0;
-    foreach (row_used[LAG, r]) row_used[LAG][r] = 1'b0;
+    clear_table(LAG);
     for (int unsigned h = 0; h < NumHops; h++) begin
       int unsigned base = 16 * (h + 1);
       lag_desc[h] = desc_word(4, base, $urandom);

@@ -504,17 +504,36 @@ function automatic void sel_count_distances();
   end
 endfunction
 
-// the spread of each next hop of the spread group over its LAG ports, in packets
+// Packets by member in one window of accept clocks, from the outputs and from the
+// reference model's choices, and the spread of each next hop of the spread group over its
+// LAG ports. Equal hashes in the two stages would put all flows of a next hop on one port.
 function automatic void sel_check_spread();
+  int model_packets[int];
+  foreach (tb.u_sb.pick_count[key]) begin
+    int unsigned hop = key[31] ? key[30:16] - u_selprog.HopAd : SelMiss;
+    int unsigned port = key[15] ? key[14:0] - u_selprog.PortAd : SelMiss;
+    model_packets[u_flow.member(hop, port)] = tb.u_sb.pick_count[key];
+  end
+  foreach (model_packets[m]) begin
+    expect_that(u_flow.member_packets.exists(m) && u_flow.member_packets[m] == model_packets[m],
+                $sformatf("%s: %0d packets out, %0d chosen by the model", u_flow.member_name(m),
+                          u_flow.member_packets.exists(m) ? u_flow.member_packets[m] : 0,
+                          model_packets[m]));
+  end
+  foreach (u_flow.member_packets[m]) begin
+    expect_that(model_packets.exists(m), $sformatf("%s: %0d packets out, none chosen by the model",
+                                                   u_flow.member_name(m), u_flow.member_packets[m]));
+  end
   for (int unsigned h = 0; h < 4; h++) begin
     int unsigned hop = u_selprog.SpreadFirst + h;
-    string line = $sformatf("test: next hop %0d packets by port:", hop);
+    string line = $sformatf("test: next hop %0d packets by LAG port (model, flows):", hop);
     for (int unsigned j = 0; j < u_selprog.LagPorts; j++) begin
       int m = u_flow.member(hop, u_selprog.port_of(hop, j));
       longint seen = u_flow.member_packets.exists(m) ? u_flow.member_packets[m] : 0;
       int flows = 0;
       foreach (sel_now[f]) if (sel_now[f] == m) flows++;
-      line = {line, $sformatf(" %0d (%0d flows)", seen, flows)};
+      line = {line, $sformatf(" %0d (%0d, %0d)", seen, model_packets.exists(m) ? model_packets[m] : 0,
+                              flows)};
       expect_that(seen > 0 && flows > 0, $sformatf(
                   "next hop %0d: no packet on LAG port %0d", hop, u_selprog.port_of(hop, j)));
     end
@@ -581,8 +600,8 @@ task automatic sel_resilience();
   tb.u_src.gap_pct = 0;
   tb.u_sink.ready_pct = 100;
   tb.u_sb.defer = 1'b1;
+  tb.u_sb.pick_stage = '{u_selprog.EcmpStage, u_selprog.LagStage};
   u_flow.enable = 1'b1;
-  u_flow.counting = 1'b1;
   sel_feeding = 1'b1;
   fork
     sel_feed();
@@ -596,11 +615,16 @@ task automatic sel_resilience();
       accepted_before = tb.u_src.accepted;
       slots_before = tb.u_sb.ctrl_slots + tb.u_sb.flips + tb.u_sb.init_slots;
 
-      // every flow on the member that the tables give
+      // every flow on the member that the tables give, and packets counted by member over
+      // three rounds of the flows
+      tb.u_sb.pick_from = first_cycle;
+      tb.u_sb.pick_to = first_cycle + 3 * sel_desc.size();
+      u_flow.count_from = tb.u_sb.pick_from + LatShallow;
+      u_flow.count_to = tb.u_sb.pick_to + LatShallow;
       limit = tb.cycle + SelSettleLimit;
-      while (u_flow.unsettled() != 0 && tb.cycle < limit) @(posedge tb.clk);
+      while ((u_flow.unsettled() != 0 || tb.cycle < u_flow.count_to + 2) && tb.cycle < limit)
+        @(posedge tb.clk);
       void'(u_flow.step_end(0));
-      u_flow.counting = 1'b0;
       sel_check_spread();
 
       sel_plan_live(u_selprog.ECMP, '{1}, 1'b0);
@@ -677,7 +701,7 @@ task automatic sel_resilience();
   $display("test: resilience phase %0d clocks, %0d headers, %0d control slots, %0d clocks not ready",
            clocks, accepted, slots, tb.u_src.stall_clocks);
   $display("test: %0d row writes, %0d LIVE writes, %0d LIVE writes placed by the scoreboard",
-           u_selprog.row_writes, u_selprog.live_writes, tb.u_sb.live_applied);
+           u_selprog.row_writes, u_selprog.live_writes, tb.u_sb.live_writes);
   foreach (sel_steps[i]) begin
     $display("test: step %s: %0d flows moved of %0d expected, %0d writes, %0d clocks",
              sel_steps[i].name, sel_steps[i].moved, sel_steps[i].expected, sel_steps[i].ops,
