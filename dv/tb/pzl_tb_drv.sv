@@ -91,13 +91,27 @@ module pzl_tb_drv
   task automatic write_resp(input logic [19:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
     tb.u_axil.write(addr, data, strb, resp);
-    if (resp == RESP_OKAY && strb == 4'hF) tb.u_sb.model.reg_write(addr, data);
+    // the scoreboard gives LIVE to the model at the clock of its response
+    if (resp == RESP_OKAY && strb == 4'hF && !tb.u_sb.is_live(addr))
+      tb.u_sb.model.reg_write(addr, data);
   endtask
 
   task automatic wr(input logic [19:0] addr, input logic [31:0] data);
     logic [1:0] resp;
     write_resp(addr, data, 4'hF, resp);
     check(resp == RESP_OKAY, $sformatf("write %05h answered %0d", addr, resp));
+  endtask
+
+  // A LIVE write under traffic. The scoreboard holds the packets back from the model for a
+  // latency and more before the write, because a packet reads LIVE of a late stage up to a
+  // latency before the response.
+  task automatic live_write(input int unsigned stage, input int unsigned word,
+                            input logic [31:0] data);
+    tb.u_sb.hold_model(1'b1);
+    repeat (tb.u_sb.model.program_latency() + 8) @(posedge i_clk);
+    wr(stage_addr(stage, SREG_LIVE + 12'(4 * word)), data);
+    @(posedge i_clk);
+    tb.u_sb.hold_model(1'b0);
   endtask
 
   task automatic wr_expect(input logic [19:0] addr, input logic [31:0] data, input logic [3:0] strb,
@@ -329,7 +343,8 @@ module pzl_tb_drv
         if (prog[n].addr >= STAGE_BASE && prog[n].addr < STAGE_BASE + STAGE_STRIDE * NUM_STAGES) begin
           int unsigned stage;
           stage = (prog[n].addr - STAGE_BASE) / STAGE_STRIDE;
-          if (!holds(prog[n].addr, prog[n].data)) stage_write(stage, prog[n].addr[11:0], prog[n].data);
+          if (!holds(prog[n].addr, prog[n].data))
+            stage_write(stage, prog[n].addr[11:0], prog[n].data);
           else if (prog[n].addr[11:0] < SREG_BANKED_END)
             stage_reg_shadow[stage][!active_bank[stage]][int'(prog[n].addr[11:0])] = prog[n].data;
         end else if (!holds(prog[n].addr, prog[n].data)) begin

@@ -92,6 +92,31 @@ module pzl_tb_sb
   // a corrupted expectation, to show that a mismatch fails the test
   bit                           selftest = 1'b0;
 
+  // Slots at the parser input reach the model in stream order, but while hold is set they
+  // wait, so that a LIVE write is known before the packets that read its stage after the
+  // write lands. A test sets hold at least a latency ahead of the write's response.
+  typedef enum {
+    EV_PACKET,
+    EV_CTRL,
+    EV_FLIP
+  } model_event_e;
+
+  typedef struct {
+    model_event_e              kind;
+    accepted_t                 accepted;
+    bit                        handed;
+    ctrl_t                     ctrl;
+    logic [CTRL_DATA_BITS-1:0] data;
+    logic [NUM_STAGES-1:0]     mask;
+  } model_event_t;
+
+  bit           hold = 1'b0;
+  model_event_t held_q               [$];
+  longint       held_max = 0;
+  longint       modelled_accept = -1;
+  // LIVE writes that landed before packets already modelled read them
+  longint       live_late = 0;
+
   initial begin
     model = new(DIRECTION);
     selftest = $test$plusargs("sb_selftest");
@@ -103,10 +128,8 @@ module pzl_tb_sb
   endfunction
 
   function automatic void report(string msg);
-    if (mismatches + unexpected + dig_mismatches + lat_bad + order_errors <= report_limit)
-      $error("%s", msg);
-    else if (mismatches + unexpected + dig_mismatches + lat_bad + order_errors == report_limit + 1)
-      $error("sb: further mismatches not printed");
+    if (errors() <= report_limit) $error("%s", msg);
+    else if (errors() == report_limit + 1) $error("sb: further mismatches not printed");
   endfunction
 
   // stream order at the parser input
@@ -134,6 +157,8 @@ module pzl_tb_sb
       exp_q.delete();
       exp_dig_q.delete();
       read_q.delete();
+      held_q.delete();
+      hold = 1'b0;
       handed_q.delete();
       hand_in_q.delete();
       hand_rx_q.delete();
@@ -145,6 +170,7 @@ module pzl_tb_sb
       resp_seen = 1'b0;
     end else begin
       in_reset = 1'b0;
+      if (!hold) while (held_q.size() != 0) model_apply(held_q.pop_front());
       watch_control_port();
       apply_flips(1'b0);
       case (i_parser_in.slot.kind)
@@ -157,42 +183,27 @@ module pzl_tb_sb
                 "sb: packet slot at the parser input with no accepted header (cycle %0d)", i_cycle
                 ));
           end else begin
-            accepted_t   a;
-            expected_t   e;
-            digest_rec_t d;
-            a = tb.u_src.accepted_q.pop_front();
-            d.valid = 1'b0;
-            e.exp = '{default: '0};
-            if (hand_off) hand_in_q.push_back(a);
-            else model.packet(a.hdr, e.exp, d);
-            e.accept_cycle = a.cycle;
-            e.seq = a.seq;
-            exp_q.push_back(e);
-            handed_q.push_back(hand_off);
-            pkts_in++;
-            if (d.valid) begin
-              exp_dig_q.push_back(d);
-              dig_expected++;
-            end
+            model_event_t ev;
+            ev = '{default: '0};
+            ev.kind = EV_PACKET;
+            ev.accepted = tb.u_src.accepted_q.pop_front();
+            ev.handed = hand_off;
+            model_event(ev);
           end
         end
         SLOT_CTRL: begin
-          read_ret_t r;
-          logic [CTRL_DATA_BITS-1:0] rdata;
-          logic claimed;
           if (i_parser_in.slot.ctrl.op != OP_INIT) command_slot(1'b0);
           // a flip reaches the model from the control port only
-          if (i_parser_in.slot.ctrl.op != OP_FLIP)
-            model.ctrl_slot(i_parser_in.slot.ctrl, i_parser_in.slot.phv.data[CTRL_DATA_BITS-1:0],
-                            rdata, claimed);
           if (i_parser_in.slot.ctrl.op == OP_INIT) init_slots++;
           else if (i_parser_in.slot.ctrl.op == OP_FLIP) flips++;
           else ctrl_slots++;
-          if (i_parser_in.slot.ctrl.op == OP_READ || i_parser_in.slot.ctrl.op == OP_READ_CLEAR)
-          begin
-            r.data = rdata;
-            r.claimed = claimed;
-            read_q.push_back(r);
+          if (i_parser_in.slot.ctrl.op != OP_FLIP) begin
+            model_event_t ev;
+            ev = '{default: '0};
+            ev.kind = EV_CTRL;
+            ev.ctrl = i_parser_in.slot.ctrl;
+            ev.data = i_parser_in.slot.phv.data[CTRL_DATA_BITS-1:0];
+            model_event(ev);
           end
         end
         SLOT_FLIP: begin
@@ -204,6 +215,59 @@ module pzl_tb_sb
       endcase
     end
   end
+
+  function automatic void model_event(model_event_t ev);
+    if (hold || held_q.size() != 0) begin
+      held_q.push_back(ev);
+      if (held_q.size() > held_max) held_max = held_q.size();
+    end else begin
+      model_apply(ev);
+    end
+  endfunction
+
+  function automatic void model_apply(model_event_t ev);
+    case (ev.kind)
+      EV_PACKET: begin
+        expected_t   e;
+        digest_rec_t d;
+        d.valid = 1'b0;
+        e.exp   = '{default: '0};
+        if (ev.handed) hand_in_q.push_back(ev.accepted);
+        else model.packet(ev.accepted.hdr, e.exp, d, ev.accepted.cycle);
+        modelled_accept = ev.accepted.cycle;
+        e.accept_cycle = ev.accepted.cycle;
+        e.seq = ev.accepted.seq;
+        exp_q.push_back(e);
+        handed_q.push_back(ev.handed);
+        pkts_in++;
+        if (d.valid) begin
+          exp_dig_q.push_back(d);
+          dig_expected++;
+        end
+      end
+      EV_CTRL: begin
+        read_ret_t r;
+        logic [CTRL_DATA_BITS-1:0] rdata;
+        logic claimed;
+        model.ctrl_slot(ev.ctrl, ev.data, rdata, claimed);
+        if (ev.ctrl.op == OP_READ || ev.ctrl.op == OP_READ_CLEAR) begin
+          r.data = rdata;
+          r.claimed = claimed;
+          read_q.push_back(r);
+        end
+      end
+      default: model.flip(ev.mask);
+    endcase
+  endfunction
+
+  // slots held back from the model
+  function automatic void hold_model(bit on);
+    hold = on;
+  endfunction
+
+  function automatic int unsigned held();
+    return held_q.size();
+  endfunction
 
   // writes of CMD_ADDR and CMD, taken at the first clock of their responses
   function automatic void watch_control_port();
@@ -219,6 +283,8 @@ module pzl_tb_sb
         addr = write_addr_q[0];
         data = write_data_q[0];
         if (addr == GLOBAL_BASE + 20'(REG_CMD_ADDR)) cmd_addr = data[15:0];
+        // LIVE reaches each packet at the clock that the ring timing gives
+        if (is_live(addr)) live_response(addr, data);
         if (addr == GLOBAL_BASE + 20'(REG_CMD)) begin
           commands++;
           if (data[CMD_OP_LSB+:3] == 3'(OP_FLIP)) begin
@@ -249,8 +315,33 @@ module pzl_tb_sb
     end
   endfunction
 
+  function automatic void live_response(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data);
+    int unsigned stage;
+    stage = (addr - STAGE_BASE) / STAGE_STRIDE;
+    if (modelled_accept >= 0 && model.live_clock(
+            stage, modelled_accept
+        ) >= i_cycle - 14 + stage) begin
+      live_late++;
+      report($sformatf(
+             "sb: LIVE write to %05h answered in clock %0d reaches packets already modelled",
+             addr,
+             i_cycle
+             ));
+    end
+    model.live_write(addr, data, i_cycle);
+  endfunction
+
+  function automatic bit is_live(logic [AXIL_ADDR_W-1:0] addr);
+    return addr >= STAGE_BASE && addr < STAGE_BASE + STAGE_STRIDE * NUM_STAGES &&
+        addr[11:0] >= SREG_LIVE && addr[11:0] < SREG_LIVE + 12'(4 * LIVE_WORDS);
+  endfunction
+
   function automatic void apply_flip();
-    model.flip(port_flip_q[0].mask);
+    model_event_t ev;
+    ev = '{default: '0};
+    ev.kind = EV_FLIP;
+    ev.mask = port_flip_q[0].mask;
+    model_event(ev);
     port_flips++;
     void'(port_flip_q.pop_front());
   endfunction
@@ -317,7 +408,7 @@ module pzl_tb_sb
 
   // compare between edges
   always @(negedge i_clk) begin
-    while (tb.u_tm.rx_q.size() != 0) begin
+    while (tb.u_tm.rx_q.size() != 0 && (exp_q.size() != 0 || held_q.size() == 0)) begin
       tm_rx_t r;
       r = tb.u_tm.rx_q.pop_front();
       if (exp_q.size() == 0) begin
@@ -376,7 +467,7 @@ module pzl_tb_sb
     end
 
     // digest records are an in-order subsequence of the expected ones
-    while (tb.u_sink.rec_q.size() != 0) begin
+    while (tb.u_sink.rec_q.size() != 0 && held_q.size() == 0) begin
       digest_rec_t seen;
       bit          found;
       seen  = tb.u_sink.rec_q.pop_front();
@@ -401,7 +492,7 @@ module pzl_tb_sb
   end
 
   function automatic longint errors();
-    return mismatches + unexpected + dig_mismatches + lat_bad + order_errors;
+    return mismatches + unexpected + dig_mismatches + lat_bad + order_errors + live_late;
   endfunction
 
 endmodule

@@ -73,7 +73,7 @@ module pzl_test
     /*verilator no_inline_task*/
     longint start_cycle = tb.cycle;
     while ((tb.u_src.send_q.size() != 0 || tb.u_src.accepted_q.size() != 0 ||
-            tb.u_sb.exp_q.size() != 0) && tb.cycle - start_cycle < limit)
+            tb.u_sb.exp_q.size() != 0 || tb.u_sb.held() != 0) && tb.cycle - start_cycle < limit)
       @(posedge tb.clk);
     expect_that(tb.u_src.send_q.size() == 0, $sformatf(
                 "%0d headers never accepted", tb.u_src.send_q.size()));
