@@ -11,7 +11,7 @@ localparam int unsigned RpPhases = 2;
 localparam int unsigned RpBacklog = 48;
 localparam int unsigned RpDraws = 16;
 localparam int unsigned RpGoalPct = 10;
-localparam int unsigned RpGoals = 13;
+localparam int unsigned RpGoals = 17;
 localparam string RpMustCover[RpGoals] = '{
     "exact hit",
     "kind 2 exact hit",
@@ -25,8 +25,19 @@ localparam string RpMustCover[RpGoals] = '{
     "counter",
     "meter green",
     "meter red",
-    "ternary region skip"
+    "ternary region skip",
+    "select primary",
+    "select backup",
+    "select fallback",
+    "select miss"
 };
+
+// selectors: descriptors written by an earlier stage's action into one of two reserved
+// containers, or parsed; bucket rows written for the flows, capped per stage
+localparam int unsigned RpDescConts[2] = '{W_BASE + 46, W_BASE + 47};
+localparam int unsigned RpSelRowsCi = 10;
+localparam int unsigned RpSelRowsFull = 40;
+localparam int unsigned RpSelTries = 8;
 
 // parse graph of one state per header type, the next type named by a 16-bit field
 typedef struct {
@@ -50,7 +61,7 @@ typedef struct {
 // one bank of one stage's registers
 typedef struct {
   bit                                          enable;
-  bit [1:0]                                    kind;
+  bit [2:0]                                    kind;
   bit [4:0]                                    key_len;
   bit [3:0]                                    hit_next;
   bit [3:0]                                    miss_next;
@@ -66,6 +77,9 @@ typedef struct {
   bit [5:0]                                    tern_len;
   bit [7:0]                                    tern_first;
   bit [7:0]                                    tern_count;
+  bit [7:0]                                    sel_desc;
+  bit                                          sel_crc;
+  bit [4:0]                                    sel_window;
   bit [8:0]                                    key_sel[EXACT_KEY_BYTES];
   bit [8:0]                                    tern_sel[TERN_KEY_BYTES];
   gw_cfg_t                                     gw;
@@ -85,17 +99,17 @@ bit            [  7:0] rp_start_state;
 bit            [  7:0] rp_start_la;
 
 // the main and the variant program of a stage, and what each physical bank holds
-rp_stage_t             rp_cfg          [NUM_STAGES] [       2];
+rp_stage_t             rp_cfg          [NUM_STAGES] [         2];
 bit                    rp_variant      [NUM_STAGES];
-rp_stage_t             rp_bank_cfg     [NUM_STAGES] [       2];
-bit                    rp_bank_prog    [NUM_STAGES] [       2];
+rp_stage_t             rp_bank_cfg     [NUM_STAGES] [         2];
+bit                    rp_bank_prog    [NUM_STAGES] [         2];
 bit            [  1:0] rp_dep          [NUM_STAGES];
 bit                    rp_deep;
 int unsigned           rp_first;
-int unsigned           rp_ad_rows      [NUM_STAGES] [       $];
-int unsigned           rp_res          [NUM_STAGES] [       $];
-cell_width_e           rp_shape_w      [NUM_STAGES] [NUM_SALU] [2];
-bit                    rp_shape_p      [NUM_STAGES] [NUM_SALU] [2];
+int unsigned           rp_ad_rows      [NUM_STAGES] [         $];
+int unsigned           rp_res          [NUM_STAGES] [         $];
+cell_width_e           rp_shape_w      [NUM_STAGES] [  NUM_SALU] [2];
+bit                    rp_shape_p      [NUM_STAGES] [  NUM_SALU] [2];
 rp_flow_t              rp_flows        [         $];
 bit            [ 47:0] rp_now;
 
@@ -104,19 +118,37 @@ rp_prog_t              rp_pre;
 rp_prog_t              rp_main;
 rp_prog_t              rp_var;
 rp_prog_t              rp_tables;
-exact_entry_t          rp_exact_plan   [NUM_STAGES] [       $];
-exact_entry_t          rp_exact_reserve[NUM_STAGES] [       $];
-bit            [127:0] rp_resident     [NUM_STAGES] [       $];
-bit            [319:0] rp_tkeys        [NUM_STAGES] [       $];
+exact_entry_t          rp_exact_plan   [NUM_STAGES] [         $];
+exact_entry_t          rp_exact_reserve[NUM_STAGES] [         $];
+bit            [127:0] rp_resident     [NUM_STAGES] [         $];
+bit            [319:0] rp_tkeys        [NUM_STAGES] [         $];
 bit                    rp_tern_used    [NUM_STAGES] [int];
 bit                    rp_flip_back    [NUM_STAGES];
+
+// selector tables: the stage that writes the descriptor (-1 for a parsed one) and its
+// action-data field, the groups drawn, the members' liveness indices, the LIVE words as
+// software wrote them, the bucket rows written, and whether the other bank is an exact table
+// in rows below 1024 while the groups lie above
+bit                    rp_sel          [NUM_STAGES];
+int                    rp_sel_writer   [NUM_STAGES];
+int                    rp_desc_field   [NUM_STAGES];
+bit            [ 31:0] rp_sel_groups   [NUM_STAGES] [         $];
+bit            [  8:0] rp_sel_members  [NUM_STAGES] [         $];
+bit            [ 31:0] rp_live         [NUM_STAGES] [LIVE_WORDS];
+int unsigned           rp_sel_rows     [NUM_STAGES] [         $];
+bit                    rp_sel_twin     [NUM_STAGES];
+bit                    rp_sel_alt_crc  [NUM_STAGES];
+bit            [  4:0] rp_sel_alt_win  [NUM_STAGES];
+int                    rp_desc_parsed;
+int unsigned           rp_group_max;
+rp_prog_t              rp_sel_items;
 
 // goal tables, and the flows that reach each planned goal in the planning model
 bit                    rp_goal_stage   [NUM_STAGES];
 int unsigned           rp_gate_stage;
 int unsigned           rp_region_stage;
 int unsigned           rp_meter_stage;
-int unsigned           rp_goal_flows   [   RpGoals] [       $];
+int unsigned           rp_goal_flows   [   RpGoals] [         $];
 int unsigned           rp_draws;
 
 // share of the drawn ternary entries and action-data rows that is loaded, in percent
@@ -162,7 +194,16 @@ function automatic void rp_results(match_res_t r, rp_stage_t c, ref string names
     else names.push_back("ternary hit");
   end
   if (r.tern_outside) names.push_back("ternary region skip");
-  if (!r.hit) names.push_back((c.kind == MATCH_KEYLESS) ? "keyless" : "miss");
+  if (r.selector) begin
+    case (r.sel.choice)
+      SEL_PRIMARY: names.push_back("select primary");
+      SEL_BACKUP: names.push_back("select backup");
+      SEL_FALLBACK: names.push_back("select fallback");
+      default: names.push_back(r.sel.desc_valid ? "select miss" : "select without descriptor");
+    endcase
+  end
+  if (!r.hit)
+    names.push_back((c.kind == MATCH_KEYLESS || c.kind > MATCH_SELECT) ? "keyless" : "miss");
   m = action_map_t'(c.amap[r.action]);
   if (m.salu0_en || m.salu1_en) names.push_back("salu run");
   if (r.salu_out != 0) names.push_back("salu output");
@@ -209,7 +250,7 @@ function automatic void rp_make_containers();
   rp_meta_outs.delete();
   for (int i = 32; i < 60; i++) rp_outputs.push_back(cb(i));
   for (int i = 48; i < 86; i++) rp_outputs.push_back(ch(i));
-  for (int i = 32; i < 48; i++) rp_outputs.push_back(cw(i));
+  for (int i = 32; i < 46; i++) rp_outputs.push_back(cw(i));
   for (int i = 56; i < 62; i++) rp_outputs.push_back(cw(i));
   rp_meta_outs = '{C_DIGEST_TYPE, C_COLOR, C_FLAGS, C_QUEUE, C_MCAST, C_MIRROR, C_EGRESS_PORT};
   for (int i = 0; i < NUM_USER_META; i++) rp_meta_outs.push_back(cw(USER_META_FIRST_W + i));
@@ -407,6 +448,8 @@ function automatic rp_flow_t rp_walk(bit deep_walk);
   int unsigned off;
   int unsigned n;
   int unsigned total;
+  bit code_byte[int];
+  int unsigned size_bytes[$];
   f.h.data = '0;
   t = 0;
   off = 0;
@@ -419,11 +462,23 @@ function automatic rp_flow_t rp_walk(bit deep_walk);
     if (i == n - 1) code = rp_chance(10) ? 16'($urandom) : rp_end_code;
     else code = rp_hdr[next].code;
     put_field(f.h.data, off + rp_hdr[t].type_off, 64'(code), 2);
+    code_byte[off+rp_hdr[t].type_off]   = 1'b1;
+    code_byte[off+rp_hdr[t].type_off+1] = 1'b1;
+    // the byte that holds bits 23:16 of a parsed 32-bit descriptor
+    for (int j = 0; j < rp_hdr[t].fields; j++) begin
+      if (rp_hdr[t].field_cont[j] == rp_desc_parsed && cont_bytes(cont_idx_t'(rp_desc_parsed)) == 4)
+        size_bytes.push_back(off + rp_hdr[t].field_off[j] + 1);
+    end
     off += rp_hdr[t].len;
     t = next;
   end
   total = off + $urandom_range(400, 0);
   rp_put_random(f.h.data, off, total - off);
+  // group sizes up to the form's largest, where the byte carries no type code
+  foreach (size_bytes[i]) begin
+    if (size_bytes[i] < HDR_BYTES && !code_byte.exists(size_bytes[i]))
+      f.h.data[8*size_bytes[i]+:4] = 4'($urandom_range(rp_group_max, 0));
+  end
   f.hdr_bytes = off;
   f.h.pkt_len = PKT_LEN_W'(total);
   f.h.byte_count = HDR_LEN_W'((total > HDR_BYTES) ? HDR_BYTES : total);
@@ -567,6 +622,9 @@ function automatic rp_stage_t rp_stage_zero();
   c.tern_len = '0;
   c.tern_first = '0;
   c.tern_count = '0;
+  c.sel_desc = '0;
+  c.sel_crc = '0;
+  c.sel_window = '0;
   foreach (c.key_sel[j]) c.key_sel[j] = '0;
   foreach (c.tern_sel[j]) c.tern_sel[j] = '0;
   c.gw = '0;
@@ -589,7 +647,8 @@ function automatic void rp_make_stage(int unsigned k);
   if (pick < 34) c.kind = MATCH_EXACT;
   else if (pick < 64) c.kind = MATCH_TERNARY;
   else if (pick < 86) c.kind = MATCH_EXACT_TERNARY;
-  else c.kind = MATCH_KEYLESS;
+  else if (pick < 97) c.kind = MATCH_KEYLESS;
+  else c.kind = 3'($urandom_range(7, 5));
   c.hit_next  = rp_next(k);
   c.miss_next = rp_next(k);
   // one of the two goes on, so that later stages see traffic
@@ -786,7 +845,7 @@ function automatic rp_stage_t rp_mutate(int unsigned k, rp_stage_t c, bit light)
       end
       6: c.enable = !c.enable;
       default: begin
-        if (c.kind != MATCH_KEYLESS) c.kind = 2'($urandom_range(2, 0));
+        if (c.kind < MATCH_KEYLESS) c.kind = 3'($urandom_range(2, 0));
       end
     endcase
   end
@@ -842,8 +901,9 @@ endfunction
 
 function automatic void rp_stage_items(ref rp_prog_t p, input int unsigned k, input rp_stage_t c,
                                        input bit with_gw);
-  rp_reg(p, k, SREG_TABLE_CTRL, {29'd0, c.kind, c.enable});
+  rp_reg(p, k, SREG_TABLE_CTRL, {28'd0, c.kind, c.enable});
   rp_reg(p, k, SREG_EXACT_KEY, 32'(c.key_len));
+  rp_reg(p, k, SREG_SELECT, {11'd0, c.sel_window, 7'd0, c.sel_crc, c.sel_desc});
   rp_reg(p, k, SREG_NEXT_TABLE, {24'd0, c.miss_next, c.hit_next});
   rp_reg(p, k, SREG_MISS_ACTION, {12'd0, c.miss_ad, 3'd0, c.miss_action});
   rp_reg(p, k, SREG_MISS_RESOURCE, 32'(c.miss_res));
@@ -854,7 +914,7 @@ function automatic void rp_stage_items(ref rp_prog_t p, input int unsigned k, in
   rp_reg(p, k, SREG_TERN_KEY, 32'(c.tern_len));
   rp_reg(p, k, SREG_TERN_RANGE, {16'd0, c.tern_count, c.tern_first});
   // key selects of a kind that does not use them are left at zero
-  if (c.kind != MATCH_TERNARY && c.kind != MATCH_KEYLESS) begin
+  if (c.kind == MATCH_EXACT || c.kind == MATCH_EXACT_TERNARY || c.kind == MATCH_SELECT) begin
     for (int j = 0; j < EXACT_KEY_BYTES; j++)
     rp_reg(p, k, SREG_EXACT_KEY_SEL + 12'(4 * j), 32'(c.key_sel[j]));
   end
@@ -943,6 +1003,34 @@ function automatic bit [AD_W-1:0] rp_ad_data();
   for (int i = 0; i < AD_W / 32; i++)
   d[32*i+:32] = rp_chance(20) ? 32'($urandom_range(40, 0)) : $urandom;
   return d;
+endfunction
+
+// a row of a stage whose actions write a descriptor carries one of its selector's groups
+function automatic bit [AD_W-1:0] rp_ad_row(int unsigned k);
+  bit [AD_W-1:0] d;
+  d = rp_ad_data();
+  for (int t = k + 1; t < NUM_STAGES; t++) begin
+    if (rp_sel[t] && rp_sel_writer[t] == int'(k) && rp_sel_groups[t].size() != 0 && rp_chance(92))
+      d[32*rp_desc_field[k]+:32] = rp_sel_groups[t][$urandom_range(rp_sel_groups[t].size()-1, 0)];
+  end
+  return d;
+endfunction
+
+// the descriptor container that a stage's actions write, -1 for none
+function automatic int rp_desc_cont(int unsigned k);
+  for (int t = k + 1; t < NUM_STAGES; t++) begin
+    if (rp_sel[t] && rp_sel_writer[t] == int'(k)) return rp_cfg[t][0].sel_desc;
+  end
+  return -1;
+endfunction
+
+function automatic vliw_slot_t rp_desc_slot(int unsigned k);
+  vliw_slot_t slot;
+  slot = '0;
+  slot.op = VOP_SET;
+  slot.b_src = BSRC_ACTION_DATA;
+  slot.b_field = 5'(rp_desc_field[k]);
+  return slot;
 endfunction
 
 // stateful rows
@@ -1364,17 +1452,19 @@ function automatic void rp_plan_stage(int unsigned k);
     end
     rp_plan_stage_phvs(k, phvs);
   end
-  if (!c.enable || c.kind == MATCH_KEYLESS) return;
+  if (!c.enable || (c.kind >= MATCH_KEYLESS && c.kind != MATCH_SELECT)) return;
   cfg = rp_plan.stage_cfg(k, bank);
+  if (c.kind == MATCH_SELECT) rp_plan_select(k, cfg, phvs);
 
-  // exact entries for most flows that run the table, the rest kept for traffic-time inserts
-  if (c.kind == MATCH_EXACT || c.kind == MATCH_EXACT_TERNARY) begin
+  // exact entries for most flows that run the table, the rest kept for traffic-time inserts;
+  // a selector's exact bank gets them in its own rows
+  if (c.kind == MATCH_EXACT || c.kind == MATCH_EXACT_TERNARY || rp_sel_twin[k]) begin
     foreach (phvs[i]) begin
       bit [EXACT_KEY_W-1:0] key;
       key = rp_plan.exact_key(cfg, phvs[i]);
       if (seen.exists(key)) continue;
       seen[key] = 1'b1;
-      if (rp_chance((c.kind == MATCH_EXACT) ? 70 : 45)) begin
+      if (rp_chance((c.kind == MATCH_EXACT_TERNARY) ? 45 : 70)) begin
         rp_exact_plan[k].push_back(rp_exact_entry(k, key));
         void'(rp_plan_exact(k, rp_exact_plan[k][$]));
       end else begin
@@ -1445,6 +1535,273 @@ function automatic bit rp_exact_planned(int unsigned k, bit [EXACT_KEY_W-1:0] ke
   return 1'b0;
 endfunction
 
+// selectors
+
+function automatic bit [31:0] rp_group(bit twin);
+  bit [31:0] desc;
+  int unsigned size;
+  size = $urandom_range(twin && rp_group_max > 13 ? 13 : rp_group_max, 0);
+  desc = {12'd0, 4'(size), 2'd0, 14'($urandom)};
+  if (twin) desc[13] = 1'b1;
+  // bits outside the two fields are ignored
+  if (rp_chance(20)) desc |= {12'($urandom), 4'd0, 2'($urandom), 14'd0};
+  return desc;
+endfunction
+
+function automatic sel_bucket_t rp_bucket(int unsigned k);
+  sel_bucket_t b;
+  b.valid = rp_chance(85);
+  b.action = 5'($urandom_range(RpActions - 1, 0));
+  b.ad_addr = 12'(rp_pick(rp_ad_rows[k]));
+  b.live_idx = (rp_sel_members[k].size() != 0 && rp_chance(90)) ?
+      rp_sel_members[k][$urandom_range(rp_sel_members[k].size()-1, 0)] : 9'($urandom);
+  b.reserved = 13'($urandom);
+  return b;
+endfunction
+
+function automatic bit [EXACT_RAM_W-1:0] rp_bucket_row(int unsigned k);
+  bit [EXACT_RAM_W-1:0] row;
+  for (int b = 0; b < SEL_BUCKETS_PER_ROW; b++) row[SEL_BUCKET_W*b+:SEL_BUCKET_W] = rp_bucket(k);
+  return row;
+endfunction
+
+// LIVE words of random bits, with each member live or down and at least one of each
+function automatic void rp_draw_live(int unsigned k);
+  int unsigned live;
+  live = 0;
+  foreach (rp_live[k][n]) rp_live[k][n] = rp_chance(50) ? $urandom : 32'h0;
+  foreach (rp_sel_members[k][i]) begin
+    bit [8:0] m = rp_sel_members[k][i];
+    bit up;
+    up = (i == 0) || (i != 1 && rp_chance(70));
+    rp_live[k][m/32][m%32] = up;
+  end
+endfunction
+
+// whether a member's liveness bit is set, as software wrote it
+function automatic bit rp_member_up(int unsigned k, bit [8:0] m);
+  return rp_live[k][m/32][m%32];
+endfunction
+
+function automatic sel_bucket_t rp_member_bucket(int unsigned k, bit up);
+  sel_bucket_t b;
+  b = rp_bucket(k);
+  b.valid = 1'b1;
+  foreach (rp_sel_members[k][i]) begin
+    if (rp_member_up(k, rp_sel_members[k][i]) == up) b.live_idx = rp_sel_members[k][i];
+  end
+  if (rp_member_up(k, b.live_idx) != up) b.valid = 1'b0;
+  return b;
+endfunction
+
+function automatic void rp_set_bucket(ref bit [EXACT_RAM_W-1:0] row, input int unsigned slot,
+                                      input sel_bucket_t b);
+  row[SEL_BUCKET_W*slot+:SEL_BUCKET_W] = b;
+endfunction
+
+// the descriptor comes from an earlier stage's action data or from the parser
+function automatic void rp_make_selectors(int unsigned spot);
+  int unsigned candidates[$];
+  int unsigned chosen[$];
+  int unsigned count;
+  int unsigned writers;
+  bit taken[int];
+  foreach (rp_sel[k]) begin
+    rp_sel[k] = 1'b0;
+    rp_sel_writer[k] = -1;
+    rp_desc_field[k] = -1;
+    rp_sel_groups[k].delete();
+    rp_sel_members[k].delete();
+    rp_sel_rows[k].delete();
+    rp_sel_twin[k] = 1'b0;
+    foreach (rp_live[k][n]) rp_live[k][n] = '0;
+  end
+  for (int k = rp_first + 6; k < NUM_STAGES; k++) candidates.push_back(k);
+  rp_shuffle(candidates);
+  if (candidates.size() == 0 || rp_chance(60)) chosen.push_back(spot);
+  count = 1 + rp_chance(50) + (rp_fill >= 100 && rp_chance(30));
+  while (chosen.size() < count && candidates.size() != 0) chosen.push_back(candidates.pop_front());
+  chosen.sort();
+  writers = 0;
+  foreach (chosen[i]) begin
+    int unsigned k = chosen[i];
+    int unsigned earlier[$];
+    rp_stage_t c;
+    c = rp_cfg[k][0];
+    rp_sel[k] = 1'b1;
+    c.enable = 1'b1;
+    c.kind = MATCH_SELECT;
+    c.sel_crc = 1'($urandom);
+    c.sel_window = rp_chance(75) ? 5'($urandom_range(SEL_WINDOW_MAX, 0)) :
+        5'($urandom_range(31, SEL_WINDOW_MAX + 1));
+    for (int j = rp_first; j < k; j++)
+    if (rp_cfg[j][0].enable && !taken.exists(j) && !rp_sel[j]) earlier.push_back(j);
+    if (writers < 2 && earlier.size() != 0 && (rp_desc_parsed < 0 || rp_chance(70))) begin
+      rp_sel_writer[k] = rp_pick(earlier);
+      taken[rp_sel_writer[k]] = 1'b1;
+      rp_desc_field[rp_sel_writer[k]] = $urandom_range(AD_W / 32 - 1, 0);
+      c.sel_desc = cont_idx_t'(RpDescConts[writers]);
+      writers++;
+      // the first of these flips against an exact table in the rows below 1024
+      rp_sel_twin[k] = (writers == 1) || rp_chance(40);
+      repeat ($urandom_range(3, 1)) rp_sel_groups[k].push_back(rp_group(rp_sel_twin[k]));
+      if (rp_dep[k] == DEP_ACTION || rp_dep[k] == DEP_NONE) rp_dep[k] = DEP_MATCH;
+    end else if (rp_desc_parsed >= 0) begin
+      c.sel_desc = cont_idx_t'(rp_desc_parsed);
+    end else begin
+      c.sel_desc = cont_idx_t'($urandom_range(255, NUM_CONT));
+    end
+    if (rp_sel_twin[k]) begin
+      rp_variant[k] = 1'b1;
+      c.mask0 &= 11'h3FF;
+      c.mask1 &= 11'h3FF;
+      c.base0 = 11'($urandom) & 11'h3FF & ~c.mask0;
+      c.base1 = 11'($urandom) & 11'h3FF & ~c.mask1;
+    end
+    rp_sel_alt_crc[k] = !c.sel_crc;
+    rp_sel_alt_win[k] = 5'($urandom_range(31, 0));
+    while (rp_sel_members[k].size() < $urandom_range(
+        6, 3
+    )) begin
+      bit [8:0] m;
+      bit fresh;
+      m = 9'($urandom);
+      fresh = 1'b1;
+      foreach (rp_sel_members[k][i]) if (rp_sel_members[k][i] == m) fresh = 1'b0;
+      if (fresh) rp_sel_members[k].push_back(m);
+    end
+    rp_cfg[k][0] = c;
+  end
+endfunction
+
+// the other bank of a selector: an exact table, or a selector hashing with other bits
+function automatic rp_stage_t rp_sel_variant(int unsigned k, rp_stage_t v);
+  v.kind = rp_sel_twin[k] ? MATCH_EXACT : MATCH_SELECT;
+  v.enable = 1'b1;
+  v.sel_desc = rp_cfg[k][0].sel_desc;
+  if (!rp_sel_twin[k]) begin
+    v.sel_crc = rp_sel_alt_crc[k];
+    v.sel_window = rp_sel_alt_win[k];
+  end
+  return v;
+endfunction
+
+// A descriptor's stage feeds the selector's match PHV only through a stage under match
+// dependency, so the selector's own stage stays under match.
+function automatic void rp_sel_deps();
+  foreach (rp_sel[k]) begin
+    if (rp_sel[k] && rp_sel_writer[k] >= 0 && (rp_dep[k] == DEP_ACTION || rp_dep[k] == DEP_NONE))
+      rp_dep[k] = rp_chance(50) ? DEP_MATCH : 2'd3;
+  end
+endfunction
+
+// Bucket rows for the rows that the flows reach, capped, and LIVE words, drawn until the
+// flows take every choice. A choice that no flow takes is then set up on a row of its own:
+// a usable primary, a backup behind a down primary, a usable primary of the group behind
+// both, or nothing usable in the group.
+function automatic void rp_plan_select(int unsigned k, stage_cfg_t cfg, model_phv_t phvs[$]);
+  stage_cfg_t cfgs[$];
+  bit seen_row[int];
+  int unsigned rows[$];
+  bit [EXACT_RAM_W-1:0] primary[$];
+  bit [EXACT_RAM_W-1:0] backup[$];
+  bit [3:0] choices;
+  cfgs.push_back(cfg);
+  if (rp_variant[k] && !rp_sel_twin[k]) begin
+    stage_cfg_t other;
+    other = cfg;
+    other.sel_crc = rp_sel_alt_crc[k];
+    other.sel_window = rp_sel_alt_win[k];
+    cfgs.push_back(other);
+  end
+  foreach (phvs[i]) begin
+    foreach (cfgs[c]) begin
+      sel_result_t r;
+      r = rp_plan.select_lookup(k, cfgs[c], phvs[i], '0);
+      if (r.desc_valid && !seen_row.exists(r.index / SEL_BUCKETS_PER_ROW)) begin
+        seen_row[r.index/SEL_BUCKETS_PER_ROW] = 1'b1;
+        rows.push_back(r.index / SEL_BUCKETS_PER_ROW);
+      end
+    end
+  end
+  while (rows.size() > ((rp_fill < 100) ? RpSelRowsCi : RpSelRowsFull)) void'(rows.pop_back());
+  rp_sel_rows[k] = rows;
+
+  for (int tries = 0; tries < RpSelTries; tries++) begin
+    bit pinned[int];
+    rp_draw_live(k);
+    primary.delete();
+    backup.delete();
+    foreach (rows[i]) begin
+      primary.push_back(rp_bucket_row(k));
+      backup.push_back(rp_bucket_row(k));
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int n = 0; n < LIVE_WORDS; n++)
+      rp_plan.reg_write(pzl_programs_pkg::stage_addr(k, SREG_LIVE + 12'(4 * n)), rp_live[k][n]);
+      foreach (rows[i]) begin
+        rp_plan.exact_ram[k][0][rows[i]] = primary[i];
+        rp_plan.exact_ram[k][1][rows[i]] = backup[i];
+      end
+      choices = '0;
+      foreach (phvs[i]) begin
+        sel_result_t r;
+        r = rp_plan.select_lookup(k, cfg, phvs[i], rp_plan.live_vector(k));
+        if (r.desc_valid) choices[r.choice] = 1'b1;
+      end
+      if (choices == '1 || pass == 1) break;
+      for (int want = 0; want < 4; want++) begin
+        if (choices[want]) continue;
+        foreach (phvs[i]) begin
+          sel_result_t r;
+          int at;
+          int unsigned slot;
+          int unsigned group_slots[$];
+          r  = rp_plan.select_lookup(k, cfg, phvs[i], '0);
+          at = -1;
+          foreach (rows[j]) if (rows[j] == r.index / SEL_BUCKETS_PER_ROW) at = j;
+          if (!r.desc_valid || at < 0 || pinned.exists(at)) continue;
+          slot = r.index % SEL_BUCKETS_PER_ROW;
+          for (int t = 0; t < SEL_BUCKETS_PER_ROW; t++)
+          if (t != slot && sel_group_slot(r.desc, r.index, t)) group_slots.push_back(t);
+          if (want == SEL_FALLBACK && group_slots.size() == 0) continue;
+          pinned[at] = 1'b1;
+          case (want)
+            SEL_PRIMARY: rp_set_bucket(primary[at], slot, rp_member_bucket(k, 1'b1));
+            SEL_BACKUP: begin
+              rp_set_bucket(primary[at], slot, rp_member_bucket(k, 1'b0));
+              rp_set_bucket(backup[at], slot, rp_member_bucket(k, 1'b1));
+            end
+            default: begin
+              rp_set_bucket(primary[at], slot, rp_member_bucket(k, 1'b0));
+              rp_set_bucket(backup[at], slot, rp_member_bucket(k, 1'b0));
+              foreach (group_slots[g]) rp_set_bucket(primary[at], group_slots[g], '0);
+              if (want == SEL_FALLBACK)
+                rp_set_bucket(primary[at], group_slots[$urandom_range(group_slots.size()-1, 0)],
+                              rp_member_bucket(k, 1'b1));
+            end
+          endcase
+          break;
+        end
+      end
+    end
+    if (choices == '1) break;
+  end
+
+  // way-0 rows ahead of way-1 rows, as software changes primaries
+  foreach (rows[i])
+  rp_sel_items.push_back(pzl_programs_pkg::cmd_item(
+                         OP_WRITE, k, TBL_EXACT, rows[i], CTRL_DATA_BITS'(primary[i]), 10));
+  foreach (rows[i])
+  rp_sel_items.push_back(
+      pzl_programs_pkg::cmd_item(
+      OP_WRITE, k, TBL_EXACT, (1 << EXACT_ROW_W) | rows[i], CTRL_DATA_BITS'(backup[i]), 10));
+  for (int n = 0; n < LIVE_WORDS; n++)
+  if (rp_live[k][n] != 0)
+    rp_sel_items.push_back(pzl_programs_pkg::reg_item(
+                           pzl_programs_pkg::stage_addr(k, SREG_LIVE + 12'(4 * n)), rp_live[k][n]));
+endfunction
+
 function automatic bit [3:0] rp_past_disabled(int unsigned k, bit [3:0] next);
   int unsigned t = next;
   if (t <= k || t >= NUM_STAGES || rp_cfg[t][0].enable || !rp_chance(80)) return next;
@@ -1458,10 +1815,12 @@ function automatic void rp_make_program();
   vliw_slot_t slots[NUM_CONT];
   rp_prog_t p;
   bit [NUM_STAGES-1:0] all;
+  int unsigned sel_spot;
   rp_pre.delete();
   rp_main.delete();
   rp_var.delete();
   rp_tables.delete();
+  rp_sel_items.delete();
   rp_fill_seen.delete();
   if (!$value$plusargs("rp_fill=%d", rp_fill) || rp_fill > 100) rp_fill = 100;
   foreach (rp_vliw_ops[i]) rp_vliw_ops[i] = 0;
@@ -1470,6 +1829,13 @@ function automatic void rp_make_program();
   rp_make_containers();
   rp_make_graph();
   rp_make_parser_entries();
+
+  // a parsed container that can hold a descriptor, with group sizes up to 64 buckets in the
+  // CI form, which loads a part of the draws
+  rp_group_max   = (rp_fill < 100) ? 6 : 15;
+  rp_desc_parsed = -1;
+  foreach (rp_parsed[i]) if (rp_parsed[i] >= W_BASE) rp_desc_parsed = rp_parsed[i];
+  if (rp_desc_parsed < 0 && rp_parsed.size() != 0) rp_desc_parsed = rp_pick(rp_parsed);
   rp_make_flows();
   rp_deep  = rp_chance(40);
   rp_first = rp_chance(80) ? 0 : $urandom_range(2, 1);
@@ -1571,6 +1937,7 @@ function automatic void rp_make_program();
     end
     rp_cfg[early[4]][0].gw.enable = 1'b1;
     rp_cfg[early[5]][0].gw.enable = 1'b1;
+    sel_spot = early[5];
 
     // ternary regions in about half the tables, and always in one of the two ternary tables
     for (int k = 0; k < NUM_STAGES; k++) begin
@@ -1589,6 +1956,8 @@ function automatic void rp_make_program();
     end
   end
 
+  rp_make_selectors(sel_spot);
+
   // most paths into a disabled stage go on to the next enabled one instead
   for (int k = 0; k < NUM_STAGES; k++) begin
     rp_cfg[k][0].hit_next = rp_past_disabled(k, rp_cfg[k][0].hit_next);
@@ -1600,12 +1969,15 @@ function automatic void rp_make_program();
   for (int k = 0; k < NUM_STAGES; k++) begin
     for (int a = 0; a < RpActions; a++) begin
       rp_instr(slots);
+      // most actions of a descriptor's stage write it, so that a few packets miss without one
+      if (rp_desc_cont(k) >= 0 && (a == 0 || rp_chance(75)))
+        slots[rp_desc_cont(k)] = rp_desc_slot(k);
       rp_instr_items(rp_tables, k, a, slots);
     end
     for (int i = 0; i < rp_ad_rows[k].size(); i++)
     rp_tables.push_back(
         pzl_programs_pkg::cmd_item(
-        OP_WRITE, k, TBL_ACTION_DATA, rp_ad_rows[k][i], CTRL_DATA_BITS'(rp_ad_data()), AD_W / 32));
+        OP_WRITE, k, TBL_ACTION_DATA, rp_ad_rows[k][i], CTRL_DATA_BITS'(rp_ad_row(k)), AD_W / 32));
     rp_state_items(rp_tables, k);
     if (k == rp_meter_stage) begin
       for (int i = 0; i < 2; i++) begin
@@ -1646,6 +2018,7 @@ function automatic void rp_make_program();
   for (int k = 0; k < NUM_STAGES; k++) begin
     if (rp_variant[k]) begin
       rp_cfg[k][1] = rp_mutate(k, rp_cfg[k][0], 1'b0);
+      if (rp_sel[k]) rp_cfg[k][1] = rp_sel_variant(k, rp_cfg[k][1]);
       rp_stage_items(rp_var, k, rp_cfg[k][1], 1'b1);
       rp_variant_entries(k);
     end else begin
@@ -1746,6 +2119,7 @@ task automatic rp_load();
   end
   tb.u_drv.run_program(rp_var);
   tb.u_drv.run_program(rp_tables);
+  tb.u_drv.run_program(rp_sel_items);
   rp_unplaced = 0;
   for (int k = 0; k < NUM_STAGES; k++) begin
     for (int i = 0; i < rp_exact_plan[k].size(); i++) begin
@@ -1765,6 +2139,7 @@ task automatic rp_idle_settings(input bit first_time);
   tb.u_drv.wait_idle();
   if (!first_time) begin
     foreach (rp_dep[k]) rp_dep[k] = 2'($urandom_range(3, 0));
+    rp_sel_deps();
     rp_deep = !rp_deep;
     if (rp_chance(50)) rp_first = rp_chance(70) ? 0 : $urandom_range(3, 1);
     // a new limiter and a few emit entries, with nothing in flight
@@ -1808,6 +2183,7 @@ function automatic int rp_stage_where(int unsigned what);
       1:
       if (rp_cfg[k][0].kind == MATCH_TERNARY || rp_cfg[k][0].kind == MATCH_EXACT_TERNARY)
         list.push_back(k);
+      2: if (rp_sel[k]) list.push_back(k);
       default: list.push_back(k);
     endcase
   end
@@ -1980,7 +2356,7 @@ task automatic rp_op_action();
       9, 0
   ))
     0, 1, 2:
-    rp_write(k, TBL_ACTION_DATA, row, CTRL_DATA_BITS'(rp_ad_data()), AD_W / 32,
+    rp_write(k, TBL_ACTION_DATA, row, CTRL_DATA_BITS'(rp_ad_row(k)), AD_W / 32,
              "action data write");
     3, 4: rp_read(k, TBL_ACTION_DATA, row, AD_W / 32, 1'b0, "action data read");
     5: rp_read(k, TBL_ACTION_DATA, row, AD_W / 32, 1'b1, "action data read-and-clear");
@@ -1997,6 +2373,8 @@ task automatic rp_op_action();
       for (int i = 0; i < VLIW_CHUNK_SLOTS; i++) begin
         int unsigned dst = VLIW_CHUNK_SLOTS * chunk + i;
         if (rp_chance(30)) data[VLIW_SLOT_W*i+:VLIW_SLOT_W] = rp_slot(dst);
+        if (int'(dst) == rp_desc_cont(k) && rp_chance(85))
+          data[VLIW_SLOT_W*i+:VLIW_SLOT_W] = rp_desc_slot(k);
       end
       rp_write(k, TBL_INSTR, action * 16 + chunk, data, VLIW_CHUNK_W / 32, "instruction write");
     end
@@ -2069,6 +2447,50 @@ task automatic rp_op_state();
   endcase
 endtask
 
+// a member down or back up through LIVE under traffic, bucket rows rewritten way 0 first,
+// and both read back
+task automatic rp_op_select();
+  /*verilator no_inline_task*/
+  int k;
+  int unsigned row;
+  k = rp_stage_where(2);
+  if (k < 0) return;
+  if (rp_sel_rows[k].size() != 0 && rp_chance(85)) row = rp_pick(rp_sel_rows[k]);
+  else row = $urandom_range(EXACT_ROWS - 1, rp_sel_twin[k] ? EXACT_ROWS / 2 : 0);
+  case ($urandom_range(
+      9, 0
+  ))
+    0, 1, 2, 3: begin
+      bit [8:0] index;
+      int unsigned word;
+      logic [31:0] value;
+      index = (rp_sel_members[k].size() != 0 && rp_chance(85)) ?
+          rp_sel_members[k][$urandom_range(rp_sel_members[k].size()-1, 0)] : 9'($urandom);
+      word = index / 32;
+      value = rp_live[k][word] ^ (32'h1 << (index % 32));
+      tb.u_drv.live_write(k, word, value);
+      rp_live[k][word] = value;
+      rp_count("live write");
+      if (rp_chance(30)) begin
+        tb.u_drv.rd_model(tb.u_drv.stage_addr(k, SREG_LIVE + 12'(4 * word)));
+        rp_count("live read");
+      end
+    end
+    4, 5, 6: begin
+      rp_write(k, TBL_EXACT, row, CTRL_DATA_BITS'(rp_bucket_row(k)), 10, "bucket row write");
+      rp_write(k, TBL_EXACT, (1 << EXACT_ROW_W) | row, CTRL_DATA_BITS'(rp_bucket_row(k)), 10,
+               "bucket row write");
+    end
+    7, 8:
+    rp_read(k, TBL_EXACT, ($urandom_range(1, 0) << EXACT_ROW_W) | row, 10, 1'b0, "bucket row read");
+    default: begin
+      tb.u_drv.rd_model(tb.u_drv.stage_addr(
+                        k, SREG_LIVE + 12'(4 * $urandom_range(LIVE_WORDS - 1, 0))));
+      rp_count("live read");
+    end
+  endcase
+endtask
+
 // a flip of some stages, and the new shadow of each written at once behind it
 task automatic rp_op_flip();
   /*verilator no_inline_task*/
@@ -2133,7 +2555,8 @@ function automatic void rp_shadow_items(ref rp_prog_t p, input int unsigned k, i
   rp_reg(p, k, SREG_MISS_ACTION, {12'd0, c.miss_ad, 3'd0, c.miss_action}, 1'b1);
   rp_reg(p, k, SREG_MISS_RESOURCE, 32'(c.miss_res), 1'b1);
   rp_reg(p, k, SREG_GW_TABLE, c.gw.table_bits, 1'b1);
-  rp_reg(p, k, SREG_TABLE_CTRL, {29'd0, c.kind, c.enable}, 1'b1);
+  rp_reg(p, k, SREG_TABLE_CTRL, {28'd0, c.kind, c.enable}, 1'b1);
+  rp_reg(p, k, SREG_SELECT, {11'd0, c.sel_window, 7'd0, c.sel_crc, c.sel_desc}, 1'b1);
   rp_reg(p, k, SREG_TERN_KEY, 32'(c.tern_len), 1'b1);
   rp_reg(p, k, SREG_TERN_RANGE, {16'd0, c.tern_count, c.tern_first}, 1'b1);
   for (int m = 0; m < NUM_ACTIONS / 4; m++)
@@ -2151,10 +2574,11 @@ task automatic rp_ctrl_op();
   in_flight = tb.u_sb.exp_q.size() != 0;
   rp_ctrl_total++;
   pick = $urandom_range(99, 0);
-  if (pick < 26) rp_op_exact();
-  else if (pick < 46) rp_op_tern();
-  else if (pick < 64) rp_op_action();
-  else if (pick < 92) rp_op_state();
+  if (pick < 24) rp_op_exact();
+  else if (pick < 42) rp_op_tern();
+  else if (pick < 58) rp_op_action();
+  else if (pick < 82) rp_op_state();
+  else if (pick < 92) rp_op_select();
   else rp_op_flip();
   // the operation met packets when some were in flight or entered while it ran
   if (in_flight || tb.u_src.accepted > accepted_before || tb.u_sb.exp_q.size() != 0) rp_raced++;
@@ -2244,6 +2668,11 @@ task automatic rp_sweep();
       else rp_read(k, TBL_TCAM, index, 12, 1'b0, "final ternary read");
     end
     rp_read(k, TBL_ACTION_DATA, rp_pick(rp_ad_rows[k]), AD_W / 32, 1'b0, "final action data read");
+    if (rp_sel[k] && rp_sel_rows[k].size() != 0) begin
+      rp_read(k, TBL_EXACT, rp_pick(rp_sel_rows[k]), 10, 1'b0, "final bucket row read");
+      for (int n = 0; n < LIVE_WORDS; n++)
+      tb.u_drv.rd_model(tb.u_drv.stage_addr(k, SREG_LIVE + 12'(4 * n)));
+    end
   end
 endtask
 
@@ -2312,6 +2741,20 @@ task automatic test_random_program();
         rp_cfg[k][0].hit_next, rp_cfg[k][0].miss_next, rp_dep[k], rp_variant[k], rp_cfg[k][1].kind,
         rp_cfg[k][1].tern_len, rp_cfg[k][1].tern_first, rp_cfg[k][1].tern_count,
         rp_exact_plan[k].size(), rp_exact_reserve[k].size(), rp_tkeys[k].size());
+    if (rp_sel[k])
+      $display(
+          "test: stage %0d selector descriptor in %0d from stage %0d field %0d, crc %0d window %0d, groups %p, exact bank %0d, %0d bucket rows, members %p",
+          k,
+          rp_cfg[k][0].sel_desc,
+          rp_sel_writer[k],
+          (rp_sel_writer[k] >= 0) ? rp_desc_field[rp_sel_writer[k]] : -1,
+          rp_cfg[k][0].sel_crc,
+          rp_cfg[k][0].sel_window,
+          rp_sel_groups[k],
+          rp_sel_twin[k],
+          rp_sel_rows[k].size(),
+          rp_sel_members[k]
+      );
   end
   start_cycle = tb.cycle;
   axi_writes  = tb.u_axil.writes;
@@ -2361,6 +2804,7 @@ task automatic test_random_program();
   ops = "";
   foreach (rp_stage_runs[k]) ops = {ops, $sformatf(" %0d", rp_stage_runs[k])};
   $display("test: table runs per stage:%s", ops);
+  rp_sel_report();
   foreach (RpMustCover[i])
     expect_that(rp_cov.exists(RpMustCover[i]), $sformatf("no packet reached: %s", RpMustCover[i]));
   ops = "";
@@ -2373,6 +2817,22 @@ task automatic test_random_program();
       tb.u_sb.errors() + tb.u_drv.error_count() + test_errors + u_sprog.compare_bad);
   finish(RpPhases * packets);
 endtask
+
+// selector lookups of the model since the last reset, by stage and choice
+function automatic void rp_sel_report();
+  longint unsigned lookups;
+  lookups = 0;
+  foreach (rp_sel[k]) begin
+    if (!rp_sel[k]) continue;
+    $display(
+        "test: stage %0d selector: primary %0d, backup %0d, fallback %0d, miss %0d, of them %0d without a descriptor",
+        k, tb.u_sb.model.sel_count(k, SEL_PRIMARY), tb.u_sb.model.sel_count(k, SEL_BACKUP),
+        tb.u_sb.model.sel_count(k, SEL_FALLBACK), tb.u_sb.model.sel_count(k, SEL_MISS),
+        tb.u_sb.model.sel_no_desc(k));
+    for (int c = 0; c < 4; c++) lookups += tb.u_sb.model.sel_count(k, sel_choice_e'(c));
+  end
+  expect_that(lookups > 0, "no selector lookup ran");
+endfunction
 
 task automatic dispatch_random(input string name, output bit found);
   /*verilator no_inline_task*/
