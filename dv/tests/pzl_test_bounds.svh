@@ -99,7 +99,7 @@ task automatic test_table_bounds();
 
   for (int id = 0; id <= TBL_METER; id++) begin
     int unsigned last;
-    int unsigned past[$];
+    int unsigned past [$];
     last = bd_last_row(id);
     past = '{bd_table_size(id)};
     if (id == TBL_INSTR) past.push_back(last + 1);
@@ -150,6 +150,17 @@ task automatic test_table_bounds();
     edges.push_back(SREG_GW_CMP + 12'(GW_CMP_SPAN * c + 8));
     edges.push_back(SREG_GW_CMP + 12'(GW_CMP_SPAN * c + 12));
   end
+  foreach (edges[i]) bd_access(tb.u_drv.stage_addr(stage, edges[i]));
+
+  // the selector register and the unbanked LIVE words, with the words on either side
+  edges = '{
+      SREG_SELECT,
+      SREG_SELECT + 12'h004,
+      SREG_LIVE - 12'h004,
+      SREG_LIVE,
+      SREG_LIVE + 12'(4 * LIVE_WORDS - 4),
+      SREG_LIVE + 12'(4 * LIVE_WORDS)
+  };
   foreach (edges[i]) bd_access(tb.u_drv.stage_addr(stage, edges[i]));
 
   // last staging word and the word past it

@@ -408,7 +408,7 @@ task automatic eh_holes();
       12'(32'h260 + 4 * $urandom_range(800, 1))
   };
   stage_holes = '{
-      12'h02C,
+      12'h030,
       12'h03C,
       12'h120,
       12'h13C,
@@ -425,6 +425,8 @@ task automatic eh_holes();
       12'h2C0,
       12'h7FC,
       12'h808,
+      12'h83C,
+      12'h880,
       12'hFFC
   };
   parser_holes = '{12'h004, 12'h0FC, 12'h150, 12'h17C, 12'h188, 12'hFFC};
@@ -1107,7 +1109,7 @@ task automatic test_error_handling();
   /*verilator no_inline_task*/
   int unsigned stages[$];
   eh_short = $test$plusargs("short_unclaimed");
-  stages = '{0, 5, 11};
+  stages   = '{0, 5, 11};
   if (eh_short) stages = '{0, 11};
   eh_watch = 1'b1;
   start(256, 100, 8, 40, 100);
