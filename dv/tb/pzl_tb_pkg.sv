@@ -36,6 +36,14 @@ package pzl_tb_pkg;
     bit                      claimed;
   } read_ret_t;
 
+  // what the model did with one packet in each stage, and the bank it used there
+  typedef struct {
+    int unsigned         seq;
+    longint              accept;
+    bit [NUM_STAGES-1:0] bank;
+    match_res_t          result[NUM_STAGES];
+  } pkt_result_t;
+
   // container indices
   function automatic int unsigned cb(int unsigned i);
     return B_BASE + i;

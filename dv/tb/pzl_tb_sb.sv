@@ -117,6 +117,10 @@ module pzl_tb_sb
   // LIVE writes that landed before packets already modelled read them
   longint       live_late = 0;
 
+  // the model's match results of each packet, kept while keep_results is set
+  bit           keep_results = 1'b0;
+  pkt_result_t  result_q             [$];
+
   initial begin
     model = new(DIRECTION);
     selftest = $test$plusargs("sb_selftest");
@@ -159,6 +163,7 @@ module pzl_tb_sb
       read_q.delete();
       held_q.delete();
       hold = 1'b0;
+      result_q.delete();
       handed_q.delete();
       hand_in_q.delete();
       hand_rx_q.delete();
@@ -235,6 +240,9 @@ module pzl_tb_sb
         if (ev.handed) hand_in_q.push_back(ev.accepted);
         else model.packet(ev.accepted.hdr, e.exp, d, ev.accepted.cycle);
         modelled_accept = ev.accepted.cycle;
+        if (keep_results && !ev.handed)
+          result_q.push_back('{ev.accepted.seq, ev.accepted.cycle, model.last_ctx.bank,
+                             model.last_ctx.result});
         e.accept_cycle = ev.accepted.cycle;
         e.seq = ev.accepted.seq;
         exp_q.push_back(e);

@@ -166,6 +166,7 @@ bit                    rp_traffic_on;
 longint                rp_cov          [string];
 longint                rp_stage_runs   [NUM_STAGES];
 bit                    rp_cov_on;
+bit                    rp_cov_kept;
 longint                rp_cov_pkts;
 
 function automatic void rp_count(string kind);
@@ -2678,14 +2679,22 @@ endtask
 
 // what the model did with each packet, in the stages that ran
 always @(negedge tb.clk) begin
-  if (rp_cov_on && tb.u_sb.pkts_in != rp_cov_pkts) begin
+  if (rp_cov_on) tb.u_sb.keep_results = 1'b1;
+  else if (rp_cov_kept) begin
+    tb.u_sb.keep_results = 1'b0;
+    tb.u_sb.result_q.delete();
+  end
+  rp_cov_kept = rp_cov_on;
+  while (rp_cov_on && tb.u_sb.result_q.size() != 0) begin
     string names[$];
+    pkt_result_t p;
+    p = tb.u_sb.result_q.pop_front();
     rp_cov_pkts = tb.u_sb.pkts_in;
     for (int k = 0; k < NUM_STAGES; k++) begin
       match_res_t r;
       rp_stage_t  c;
-      r = tb.u_sb.model.last_match(k);
-      c = rp_bank_cfg[k][tb.u_sb.model.last_bank(k)];
+      r = p.result[k];
+      c = rp_bank_cfg[k][p.bank[k]];
       rp_results(r, c, names);
       foreach (names[i]) rp_cover(names[i]);
       // ternary lookups of a bank whose key length the other bank does not share
