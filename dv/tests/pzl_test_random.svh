@@ -2669,10 +2669,15 @@ task automatic rp_sweep();
       else rp_read(k, TBL_TCAM, index, 12, 1'b0, "final ternary read");
     end
     rp_read(k, TBL_ACTION_DATA, rp_pick(rp_ad_rows[k]), AD_W / 32, 1'b0, "final action data read");
+    // a bucket row and the LIVE words that hold members
     if (rp_sel[k] && rp_sel_rows[k].size() != 0) begin
+      bit word_read[int];
       rp_read(k, TBL_EXACT, rp_pick(rp_sel_rows[k]), 10, 1'b0, "final bucket row read");
-      for (int n = 0; n < LIVE_WORDS; n++)
-      tb.u_drv.rd_model(tb.u_drv.stage_addr(k, SREG_LIVE + 12'(4 * n)));
+      foreach (rp_sel_members[k][i]) begin
+        int unsigned n = rp_sel_members[k][i] / 32;
+        if (!word_read.exists(n)) tb.u_drv.rd_model(tb.u_drv.stage_addr(k, SREG_LIVE + 12'(4 * n)));
+        word_read[n] = 1'b1;
+      end
     end
   end
 endtask
