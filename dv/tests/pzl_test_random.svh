@@ -1455,7 +1455,10 @@ function automatic void rp_plan_stage(int unsigned k);
   end
   if (!c.enable || (c.kind >= MATCH_KEYLESS && c.kind != MATCH_SELECT)) return;
   cfg = rp_plan.stage_cfg(k, bank);
-  if (c.kind == MATCH_SELECT) rp_plan_select(k, cfg, phvs);
+  if (c.kind == MATCH_SELECT) begin
+    rp_sel_key(k, bank, cfg, phvs);
+    rp_plan_select(k, cfg, phvs);
+  end
 
   // exact entries for most flows that run the table, the rest kept for traffic-time inserts;
   // a selector's exact bank gets them in its own rows
@@ -1693,6 +1696,53 @@ function automatic void rp_sel_deps();
   foreach (rp_sel[k]) begin
     if (rp_sel[k] && rp_sel_writer[k] >= 0 && (rp_dep[k] == DEP_ACTION || rp_dep[k] == DEP_NONE))
       rp_dep[k] = rp_chance(50) ? DEP_MATCH : 2'd3;
+  end
+endfunction
+
+// A selector whose key hashes the flows to fewer than three values takes instead the parsed
+// bytes whose values differ most between the flows, so that they spread over its groups.
+function automatic void rp_sel_key(int unsigned k, bit bank, inout stage_cfg_t cfg,
+                                   input model_phv_t phvs[$]);
+  bit seen_hash[int];
+  int unsigned bytes[$];
+  int unsigned spread[$];
+  int unsigned len;
+  bit taken[int];
+  foreach (phvs[i]) begin
+    bit [SEL_IDX_W-1:0] hash;
+    hash = sel_hash(
+        rp_plan.exact_key(
+            cfg, phvs[i]
+        ),
+        cfg.sel_crc,
+        cfg.sel_crc ? cfg.seed1 : cfg.seed0,
+        cfg.sel_window
+    );
+    seen_hash[hash] = 1'b1;
+  end
+  if (seen_hash.size() >= 3 || phvs.size() < 3) return;
+  foreach (rp_parsed[i]) begin
+    for (int b = 0; b < cont_bytes(cont_idx_t'(rp_parsed[i])); b++) begin
+      bit values[int];
+      int unsigned at;
+      at = phv_byte(rp_parsed[i], b);
+      if (taken.exists(at)) continue;
+      taken[at] = 1'b1;
+      foreach (phvs[j]) values[phvs[j].data[8*at+:8]] = 1'b1;
+      bytes.push_back(at);
+      spread.push_back(values.size());
+    end
+  end
+  len = (cfg.key_len > EXACT_KEY_BYTES) ? EXACT_KEY_BYTES : cfg.key_len;
+  for (int j = 0; j < int'(len) && bytes.size() != 0; j++) begin
+    int unsigned best;
+    best = 0;
+    foreach (spread[i]) if (spread[i] > spread[best]) best = i;
+    cfg.key_sel[j] = 9'(bytes[best]);
+    rp_cfg[k][0].key_sel[j] = 9'(bytes[best]);
+    rp_plan.stage_reg_place(k, bank, (SREG_EXACT_KEY_SEL + 4 * j) / 4, 32'(bytes[best]));
+    bytes.delete(best);
+    spread.delete(best);
   end
 endfunction
 
