@@ -115,7 +115,7 @@ TEST.top_egress := $(EGRESS_FILES) tb 82 -initreg random:82 +TEST=egress +seed=8
 # Top-level tests at a CI length: the same test and seed with less traffic or fewer
 # repetitions of a check, every kind of check of the full test, and a watchdog near
 # twice the length
-TEST.top_l2l3_ci := $(TEST.top_l2l3) +packets=1500 +max_cycles=60000
+TEST.top_l2l3_ci := $(TEST.top_l2l3) +packets=1500 +sel_ci +max_cycles=60000
 TEST.top_deep_parse_ci := $(TEST.top_deep_parse) +packets=1200 +max_cycles=60000
 TEST.top_errors_ci := $(TEST.top_errors) +no_saturation +short_unclaimed +max_cycles=110000
 TEST.top_random_program_ci := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s1)) +rp_packets=250 +rp_fill=25 +max_cycles=120000

@@ -43,7 +43,7 @@ typedef struct {
 // flows of the resilience phase and what the test's tables give for each
 pkt_desc_t   sel_desc        [$];
 int          sel_route       [$];
-bit  [127:0] sel_hash        [$];
+bit  [127:0] flow_crc        [$];
 int unsigned sel_group       [$];
 int          sel_now         [$];
 int unsigned sel_erow        [$];
@@ -90,7 +90,7 @@ function automatic void sel_plan_fail(string msg);
 endfunction
 
 function automatic int sel_member(int f);
-  return u_selprog.member(sel_route[f], sel_hash[f]);
+  return u_selprog.member(sel_route[f], flow_crc[f]);
 endfunction
 
 function automatic int unsigned sel_hop(int m);
@@ -117,7 +117,7 @@ function automatic int sel_add_flow(int route, int unsigned group_id);
   if (u_flow.flow_of.exists(id)) return -1;
   sel_desc.push_back(d);
   sel_route.push_back(route);
-  sel_hash.push_back(u_selprog.flow_hash(d));
+  flow_crc.push_back(u_selprog.flow_hash(d));
   sel_group.push_back(group_id);
   sel_now.push_back(sel_member(sel_desc.size() - 1));
   void'(u_flow.add_flow(id, sel_now[$]));
@@ -138,7 +138,7 @@ function automatic void sel_index_rows();
     int unsigned row = 0;
     if (sel_route[f] >= 0)
       row = u_selprog.bucket_index(
-          u_selprog.ECMP, sel_hash[f], u_selprog.route_desc(sel_route[f])) >> SEL_SLOT_W;
+          u_selprog.ECMP, flow_crc[f], u_selprog.route_desc(sel_route[f])) >> SEL_SLOT_W;
     sel_erow.push_back(row);
     if (sel_route[f] >= 0) sel_on_row[row].push_back(f);
   end
@@ -196,8 +196,7 @@ endtask
 function automatic sel_op_t sel_row_op(int unsigned t, int unsigned way, int unsigned row,
                                        sel_bucket_t buckets[SEL_BUCKETS_PER_ROW]);
   sel_op_t op;
-  op = '{default: '0};
-  op.kind = SEL_OP_ROW;
+  op = '{kind: SEL_OP_ROW, default: '0};
   op.t = t;
   op.way = way;
   op.row = row;
@@ -207,8 +206,7 @@ endfunction
 
 function automatic sel_op_t sel_live_op(int unsigned t, int unsigned word, bit [31:0] value);
   sel_op_t op;
-  op = '{default: '0};
-  op.kind = SEL_OP_LIVE;
+  op = '{kind: SEL_OP_LIVE, default: '0};
   op.t = t;
   op.word = word;
   op.live = value;
@@ -217,8 +215,7 @@ endfunction
 
 function automatic sel_op_t sel_fence_op();
   sel_op_t op;
-  op = '{default: '0};
-  op.kind = SEL_OP_FENCE;
+  op = '{kind: SEL_OP_FENCE, default: '0};
   return op;
 endfunction
 
