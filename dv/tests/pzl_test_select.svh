@@ -277,10 +277,15 @@ function automatic void sel_plan_rows(int unsigned t, ref sel_bucket_t next[2][i
                                       input bit focus_last = 1'b0, input int unsigned block_rows = 1);
   int unsigned rows[$];
   bit seen[int unsigned];
-  foreach (next[w, i]) begin
-    if (!seen.exists(i >> SEL_SLOT_W)) begin
-      seen[i>>SEL_SLOT_W] = 1'b1;
-      rows.push_back(i >> SEL_SLOT_W);
+  for (int unsigned w = 0; w < 2; w++) begin
+    int unsigned i;
+    if (next[w].first(i)) begin
+      do begin
+        if (!seen.exists(i >> SEL_SLOT_W)) begin
+          seen[i>>SEL_SLOT_W] = 1'b1;
+          rows.push_back(i >> SEL_SLOT_W);
+        end
+      end while (next[w].next(i));
     end
   end
   rows.sort();
