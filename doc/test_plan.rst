@@ -46,7 +46,9 @@ seen.
    * - ``top_l2l3``
      - L2/L3 program with exact tables in several stages: MAC lookup, IPv4 and
        IPv6 host routes, TTL decrement, MAC rewrite from action data, drop;
-       3,000 packets with digests under random ``tready``
+       an ECMP selector behind the IPv4 route table and a LAG selector behind
+       it; 3,000 packets with digests under random ``tready``, then the
+       resilience phase at full rate (see `Selector resilience`_)
    * - ``top_deep_parse``
      - deep mode with stacks that need the second pass, DEPTH errors,
        latency 156
@@ -775,6 +777,265 @@ took 35,791 clocks, 345 s to 407 s of processor time and 5.33 to 6.43 GB in
 two runs in the simulator (``make run-one T=top_system_long``), with 184 table
 changes under traffic, 208 bad headers and 1,470 digest records.
 
+Selector resilience
+===================
+
+``top_l2l3`` loads the L2/L3 program with two selector tables in place of
+the keyless stages 5 and 8. The IPv4 route table of stage 1 writes a group
+descriptor from field 4 of its action data into W20, and every route of one
+group carries the same descriptor word. The ECMP table in stage 5 hashes a
+13-byte flow key (source and destination address, source and destination
+port, protocol) with the CRC of way 0 and window 0, and its bucket action
+writes a next-hop tag into W53, a MAC rewrite into H1 and H2 and the
+descriptor of the next hop's LAG group into W21. The LAG table in stage 8
+hashes the same key with the CRC of way 1 and window 18 (31 in the full
+form, which counts as 18), and writes the egress port into H88 and a port
+tag into W52. A backup bucket runs an action of its own that writes another
+tag, so that failed-over packets can be counted. Each miss action writes a
+miss tag and sets the drop flag. The ECMP buckets are counted by bucket index
+and its misses in the miss resource. Every other test that loads the L2/L3
+program loads it without the selectors and with its earlier stages 5 and 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 16 48
+
+   * - ECMP group
+     - Buckets
+     - Next hops
+     - Used for
+   * - main
+     - 64 (CI form), 512 (full form) at an aligned base, with noise in the
+       descriptor's base bits under the mask and outside both fields
+     - 0 to 5, and 14 added
+     - single and double failure, both rewrites, an index reused, an
+       addition, a row written under its flows
+   * - spread
+     - 16, bucket *b* on next hop 6 + *b* mod 4
+     - 6 to 9
+     - spread over the LAG ports
+   * - pair
+     - 2, slots 2 and 3 of row 0
+     - 11 and 12
+     - every member down, then back
+   * - slot
+     - 2, slots 0 and 1 of row 0
+     - 13
+     - a usable primary outside the pair's own slots
+   * - single
+     - 1 (size 0), slot 5 of row 0
+     - 10
+     - size 0
+   * - whole
+     - size 14, and routes with size 15
+     - those of the rows they reach
+     - the size decode; in the CI form most of its rows hold no bucket
+
+Each next hop has a LAG group of 16 buckets on its four ports, port
+*b* mod 4 for bucket *b* and the next port as backup. With equal hashes in
+the two stages the spread group's next hop and port would be tied, so every
+flow of one next hop would leave on one port. A bucket of row 0 has a live
+member and no valid bit, and slot 6 holds a backup without a primary. Flows
+to addresses outside the route table carry no valid descriptor and miss both
+tables.
+
+After the mixed traffic of the test (3,000 packets, 1,500 in the CI form) the
+resilience phase offers a header every clock from a pool of flows: 253 in the
+CI form and 479 in the full form, with enough flows on each next hop of the
+spread group to reach all its ports. The TM grants 512 places, so the phase
+passes only if the header port is not ready in exactly the clocks of the
+control slots and a header waits in every clock. The test keeps its own
+bucket tables, liveness words, descriptors and hash, and computes from them
+the member (next hop and port) of every flow. A step is a list of writes.
+Before the first write the test gives the monitor each flow's member after
+the step. It then writes in order, checks its own table state after every
+write (each flow only on its member before or after the step, and never back
+to the old one), and once the last write has taken effect waits until every
+flow has been seen again.
+
+The flow monitor (``dv/tb/pzl_tb_flow_mon.sv``) has code of its own and no
+part of the reference model. It reads each packet's flow from the emitted
+header and its member from the two tags in the metadata user words. Between
+steps a flow must stay on its member. During a step a flow may only go from
+its member before the step to its member after it, and the monitor fails a
+flow that moves anywhere else or changes a second time. A packet accepted
+after the last write of a step must show the member after it, which for a
+LIVE write checks that flows move to their backups at once. At the end of a
+step every flow must have been seen after the step, and the number of flows
+that moved must equal the number whose member the test's tables changed.
+Every packet is also compared with the reference model by the scoreboard.
+
+A packet reads ``LIVE`` up to a latency after it reached the parser, so the
+scoreboard keeps the model deferred through the phase: each slot waits in
+stream order, and a packet reaches the model once every LIVE write that it can
+read has answered, 127 clocks after its acceptance with the program's
+latency of 136. The model places each LIVE write by the clock of its response
+and each packet by its accept clock, so LIVE writes go at any time under
+traffic. No flip is issued meanwhile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 13 13 14 14
+
+   * - Step
+     - Writes, CI
+     - Flows moved, CI
+     - Writes, full
+     - Flows moved, full
+   * - the pool's first round, all flows on their members
+     - 0
+     - 0
+     - 0
+     - 0
+   * - next hop 1 fails (its LIVE bit cleared)
+     - 1
+     - 17
+     - 1
+     - 35
+   * - rows holding next hop 1 rewritten, way 0 before way 1 of each row
+     - 16
+     - 0
+     - 128
+     - 0
+   * - next hops 2 and 3 fail together (one LIVE word)
+     - 1
+     - 28
+     - 1
+     - 77
+   * - rows holding 2 or 3 rewritten, a bucket with both down taking its
+       row fallback as primary, then a fence and the bit of next hop 2 set
+       again for next hop 14
+     - 18
+     - 0
+     - 130
+     - 0
+   * - next hop 14 added, a fair share of buckets moved to it
+     - 6
+     - 11
+     - 40
+     - 47
+   * - both members of the pair group fail (miss action)
+     - 1
+     - 16
+     - 1
+     - 16
+   * - both return behind a fence
+     - 2
+     - 16
+     - 2
+     - 16
+   * - LAG port 1 of next hop 6 fails
+     - 1
+     - 14
+     - 1
+     - 8
+   * - that LAG group's rows rewritten
+     - 4
+     - 0
+     - 4
+     - 0
+   * - full form: the whole ECMP table written as one group of 16,384
+       buckets, equal rows in blocks of 256
+     -
+     -
+     - 4,096
+     - 400
+   * - full form: next hop 4 of the whole table fails
+     -
+     -
+     - 1
+     - 92
+   * - full form: every row holding it rewritten
+     -
+     -
+     - 4,096
+     - 0
+   * - full form: next hop 15 (``live_idx`` 511) added behind a fence
+     -
+     -
+     - 4,045
+     - 55
+
+A fence is a read command followed by a wait for ``CMD_STATUS.busy`` to
+clear. The index reuse comes right behind the last row write that removed
+the old member, and the feeder offers the flows of that row around it, so a
+bit set without the fence would send them to the dead member. In the
+addition step the feeder offers only the flows of one row while its way-0
+and way-1 rows are written, and the test counts, from the stream at the
+parser input and the monitor's flow of each output, the packets on that row
+at distances 0 to 3 ahead of and behind each of the two writes. Each of the
+eight counts must be at least 1 (2 each in the CI form, 2 to 4 in the full
+form). In the first round the packets of each member are counted from the
+outputs and from the model's choice in both tables over one window of accept
+clocks, the two counts must agree for every member, and each of the four
+ports of every next hop of the spread group must carry packets. At the end
+the test reads back two ECMP rows and one LAG row, a bucket counter and the
+miss counter (each against the model) and every ``LIVE`` word of both stages
+(against its own words).
+
+The CI form (``+sel_ci`` in ``top_l2l3_ci`` and ``top_l2l3_ci_sva``) keeps
+every step and check with the main group at 64 buckets and the size-14
+descriptor on mostly empty rows. The full form (``top_l2l3`` and
+``top_l2l3_s2`` in ``make regress``) has a main group of 512 buckets and adds
+the whole-table group of 16,384 buckets with its three long rewrites.
+``+sel_no_fence`` drops the fences and ``+sel_way1_first`` writes each row's
+way-1 row before its way-0 row; both break the procedure on purpose, to show
+that the monitor fails such a run.
+
+The selectors and the resilience phase add 11,816 clocks to ``top_l2l3_ci``
+(7,680 of them in the phase). The table gives runs of ``make run-one`` and of
+``make vl-test VL_TESTS=top_l2l3_ci`` on the eight-core machine shared with
+other work, before the change (at the commit it started from) and after it.
+Processor time in the simulator varied by half between runs of one build
+under different loads, so each row names the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 12 14 12 12
+
+   * - Test and run
+     - Clocks
+     - Wall time
+     - Processor time
+     - Peak memory
+     - Clocks before
+     - Processor time before
+   * - ``top_l2l3_ci``, the simulator, first pair
+     - 24,637
+     - 185 s
+     - 313 s
+     - 3.37 GB
+     - 12,821
+     - 191 s
+   * - ``top_l2l3_ci``, the simulator, second pair
+     - 24,637
+     - 179 s
+     - 192 s
+     - 1.79 GB
+     - 12,821
+     - 116 s
+   * - ``top_l2l3_ci``, Verilator (run only)
+     - 24,616
+     - 182 s
+     - 165 s
+     - 0.06 GB
+     - 12,769
+     - 119 s
+   * - ``top_l2l3_ci_sva``, the simulator
+     - 24,637
+     - 247 s
+     - 298 s
+     - 2.61 GB
+     -
+     -
+   * - ``top_l2l3``, the simulator
+     - 106,365
+     - 471 s
+     - 591 s
+     - 4.54 GB
+     - 14,954
+     -
+
 Test lists
 ==========
 
@@ -811,9 +1072,13 @@ of ``make run-one``.
    * - Full list only
      - In the CI list instead
      - Reason
-   * - ``top_l2l3`` (3,000 packets), ``top_l2l3_s2``
-     - ``top_l2l3_ci`` (1,500 packets), ``top_l2l3_ci_sva``
-     - the same phases, the slow digest sink included, at half the traffic
+   * - ``top_l2l3`` (3,000 packets, main selector group of 512 buckets,
+       the whole-table group), ``top_l2l3_s2``
+     - ``top_l2l3_ci`` (1,500 packets, main group of 64 buckets),
+       ``top_l2l3_ci_sva``
+     - the same phases, the slow digest sink and every resilience step
+       included, at half the mixed traffic and without the 16,384-bucket
+       group and its three rewrites of 4,096 rows each
    * - ``top_deep_parse`` (2,000 packets)
      - ``top_deep_parse_ci`` (1,200 packets)
      - the same packet mix at 60 % of the traffic
