@@ -366,6 +366,8 @@ package pzl_model_pkg;
     bit [31:0] live_reg[NUM_STAGES][LIVE_WORDS];
     bit [31:0] live_seen[NUM_STAGES][LIVE_WORDS];
     live_change_t live_q[NUM_STAGES][$];
+    // clock in which the last selector lookup of each stage read LIVE, -1 for none known
+    longint live_read_last[NUM_STAGES];
 
     // deparser and digest
     bit [31:0] emit_reg[EMIT_ENTRIES];
@@ -433,6 +435,7 @@ package pzl_model_pkg;
       for (int k = 0; k < NUM_STAGES; k++) begin
         for (int t = 0; t < STATE_TABLES; t++) touched[k][t].delete();
         live_q[k].delete();
+        live_read_last[k]  = -1;
         sel_undescribed[k] = 0;
       end
       foreach (live_reg[k, n]) begin
@@ -1496,6 +1499,7 @@ package pzl_model_pkg;
       if (cfg.kind == MATCH_SELECT) begin
         result.selector = 1;
         result.sel = select_lookup(stage, cfg, phv, live_vector(stage, live_at));
+        if (live_at > live_read_last[stage]) live_read_last[stage] = live_at;
         if (!result.sel.desc_valid) sel_undescribed[stage]++;
         sel_tally[stage][result.sel.choice]++;
         if (result.sel.choice != SEL_MISS) begin

@@ -91,9 +91,10 @@ module pzl_tb_drv
   task automatic write_resp(input logic [19:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
     tb.u_axil.write(addr, data, strb, resp);
-    // the scoreboard gives LIVE to the model at the clock of its response
-    if (resp == RESP_OKAY && strb == 4'hF && !tb.u_sb.is_live(addr))
-      tb.u_sb.model.reg_write(addr, data);
+    // The scoreboard gives LIVE to the model at the clock of its response, which can be the
+    // edge that ends this write, so the write returns once that edge is through.
+    if (tb.u_sb.is_live(addr)) @(negedge i_clk);
+    else if (resp == RESP_OKAY && strb == 4'hF) tb.u_sb.model.reg_write(addr, data);
   endtask
 
   task automatic wr(input logic [19:0] addr, input logic [31:0] data);

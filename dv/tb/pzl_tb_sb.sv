@@ -111,15 +111,16 @@ module pzl_tb_sb
   } model_event_t;
 
   bit           hold = 1'b0;
-  model_event_t held_q               [$];
+  model_event_t held_q              [$];
   longint       held_max = 0;
-  longint       modelled_accept = -1;
-  // LIVE writes that landed before packets already modelled read them
+  // LIVE writes that landed before selector lookups already modelled read them, and the
+  // response clock of the last LIVE write
   longint       live_late = 0;
+  longint       live_resp = -1;
 
   // the model's match results of each packet, kept while keep_results is set
   bit           keep_results = 1'b0;
-  pkt_result_t  result_q             [$];
+  pkt_result_t  result_q            [$];
 
   initial begin
     model = new(DIRECTION);
@@ -239,7 +240,6 @@ module pzl_tb_sb
         e.exp   = '{default: '0};
         if (ev.handed) hand_in_q.push_back(ev.accepted);
         else model.packet(ev.accepted.hdr, e.exp, d, ev.accepted.cycle);
-        modelled_accept = ev.accepted.cycle;
         if (keep_results && !ev.handed)
           result_q.push_back('{ev.accepted.seq, ev.accepted.cycle, model.last_ctx.bank,
                              model.last_ctx.result});
@@ -326,17 +326,16 @@ module pzl_tb_sb
   function automatic void live_response(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data);
     int unsigned stage;
     stage = (addr - STAGE_BASE) / STAGE_STRIDE;
-    if (modelled_accept >= 0 && model.live_clock(
-            stage, modelled_accept
-        ) >= i_cycle - 14 + stage) begin
+    if (model.live_read_last[stage] >= i_cycle - 14 + longint'(stage)) begin
       live_late++;
       report($sformatf(
-             "sb: LIVE write to %05h answered in clock %0d reaches packets already modelled",
+             "sb: LIVE write to %05h answered in clock %0d reaches selector lookups already modelled",
              addr,
              i_cycle
              ));
     end
     model.live_write(addr, data, i_cycle);
+    live_resp = i_cycle;
   endfunction
 
   function automatic bit is_live(logic [AXIL_ADDR_W-1:0] addr);
