@@ -460,14 +460,15 @@ task automatic eh_holes();
   for (int s = 0; s < NUM_STAGES; s++) begin
     logic [11:0] picks[$];
     picks = '{
-        12'(32'h02C + 4 * $urandom_range(4, 0)),
+        12'(32'h030 + 4 * $urandom_range(3, 0)),
         12'(32'h120 + 4 * $urandom_range(7, 0)),
         12'(32'h148 + 4 * $urandom_range(13, 0)),
         12'(32'h18C + 16 * $urandom_range(3, 0)),
         12'(32'h1C0 + 4 * $urandom_range(15, 0)),
         12'(32'h220 + 4 * $urandom_range(7, 0)),
         12'(32'h2C0 + 4 * $urandom_range(335, 0)),
-        12'(32'h808 + 4 * $urandom_range(509, 0))
+        12'(32'h808 + 4 * $urandom_range(13, 0)),
+        12'(32'h880 + 4 * $urandom_range(479, 0))
     };
     foreach (picks[i]) begin
       eh_read(tb.u_drv.stage_addr(s, picks[i]));
