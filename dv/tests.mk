@@ -94,6 +94,7 @@ TEST.top_spec_rules := $(TOP_FILES) tb 72 -initreg random:72 +TEST=spec_rules +s
 TEST.top_ternary_flip := $(TOP_FILES) tb 73 -initreg random:73 +TEST=ternary_flip +seed=73
 TEST.top_held_release := $(TOP_FILES) tb 74 -initreg random:74 +TEST=held_release +seed=74
 TEST.top_ternary_edges := $(TOP_FILES) tb 75 -initreg random:75 +TEST=ternary_edges +seed=75
+TEST.top_live_timing := $(TOP_FILES) tb 76 -initreg random:76 +TEST=live_timing +seed=76
 
 # the formal checkers of dv/sva bound into the whole top, for every test above
 TOP_SVA_FILES := dv/tb/top_sva_tb.f

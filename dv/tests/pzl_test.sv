@@ -682,6 +682,7 @@ module pzl_test
   `include "pzl_test_spec_rules.svh"
   `include "pzl_test_ternary_flip.svh"
   `include "pzl_test_held_release.svh"
+  `include "pzl_test_live.svh"
   `include "pzl_test_egress.svh"
   `include "pzl_test_egress_reset.svh"
 
@@ -728,6 +729,7 @@ module pzl_test
         if (!found) dispatch_spec_rules(test_name, found);
         if (!found) dispatch_ternary_flip(test_name, found);
         if (!found) dispatch_held_release(test_name, found);
+        if (!found) dispatch_live(test_name, found);
         if (!found) dispatch_egress(test_name, found);
         if (!found) dispatch_egress_reset(test_name, found);
         if (!found) begin
