@@ -2759,6 +2759,7 @@ always @(negedge tb.clk) begin
         rp_cover(
             r.tern_hit ? "ternary hit beside another key length" :
                      "ternary miss beside another key length");
+      if (r.exact_hit && rp_sel_twin[k]) rp_cover("exact hit in a selector's other bank");
       if (r.ran) rp_stage_runs[k]++;
     end
   end
