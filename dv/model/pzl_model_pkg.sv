@@ -37,7 +37,8 @@ package pzl_model_pkg;
     bit [NUM_CONT-1:0] valid;
   } model_phv_t;
 
-  // selector lookup of one packet; slot and way name the bucket taken
+  // selector lookup of one packet; slot and way name the bucket taken, and outside is set
+  // when a usable primary of the way-0 row lies outside the packet's group
   typedef struct {
     bit                 desc_valid;
     bit [31:0]          desc;
@@ -46,6 +47,7 @@ package pzl_model_pkg;
     int unsigned        slot;
     int unsigned        way;
     sel_bucket_t        bucket;
+    bit                 outside;
   } sel_result_t;
 
   typedef struct {
@@ -1462,6 +1464,14 @@ package pzl_model_pkg;
       primaries = exact_ram[stage][0][result.index/SEL_BUCKETS_PER_ROW];
       backups = exact_ram[stage][1][result.index/SEL_BUCKETS_PER_ROW];
       result.slot = result.index % SEL_BUCKETS_PER_ROW;
+      for (int t = 0; t < SEL_BUCKETS_PER_ROW; t++) begin
+        if (!sel_group_slot(
+                result.desc, result.index, t
+            ) && sel_usable(
+                sel_row_bucket(primaries, t), live
+            ))
+          result.outside = 1;
+      end
       candidate = sel_row_bucket(primaries, result.slot);
       if (sel_usable(candidate, live)) begin
         result.choice = SEL_PRIMARY;

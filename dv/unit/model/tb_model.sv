@@ -7,7 +7,7 @@ module tb_model;
   import pzl_programs_pkg::*;
   import pzl_hex_reader_pkg::*;
 
-  localparam int unsigned EXPECTED_CHECKS = 532;
+  localparam int unsigned EXPECTED_CHECKS = 535;
 
   int unsigned checks;
   int unsigned failures;
@@ -1851,8 +1851,12 @@ module tb_model;
     model.reg_write(stage_addr(0, SEL_LIVE + 4), 32'h700);
     run(model, word_header(32'h0002_0106, 32'hC0A8_0001));
     sel_expect(model, 0, SEL_FALLBACK, 7, 12'h066, 14'h104, "group of 4 at an unaligned base");
+    check(model.last_ctx.result[0].sel.outside, "slot 1 usable outside the group of 4");
     run(model, word_header(32'h0001_0105, 32'hC0A8_0001));
     sel_expect(model, 0, SEL_MISS, 2, 12'h0AB, 14'h77, "group of 2, its other slot empty");
+    check(model.last_ctx.result[0].sel.outside, "slots 1 and 6 usable outside the group of 2");
+    run(model, word_header(32'h0003_0100, 32'hC0A8_0001));
+    check(!model.last_ctx.result[0].sel.outside, "a group of 8 leaves no slot outside");
 
     // a group of one bucket at 0x123, row 0x24 slot 3, with a usable bucket beside it
     foreach (row[b]) row[b] = '0;
