@@ -11,7 +11,7 @@ localparam int unsigned RpPhases = 2;
 localparam int unsigned RpBacklog = 48;
 localparam int unsigned RpDraws = 16;
 localparam int unsigned RpGoalPct = 10;
-localparam int unsigned RpGoals = 17;
+localparam int unsigned RpGoals = 18;
 localparam string RpMustCover[RpGoals] = '{
     "exact hit",
     "kind 2 exact hit",
@@ -29,7 +29,8 @@ localparam string RpMustCover[RpGoals] = '{
     "select primary",
     "select backup",
     "select fallback",
-    "select miss"
+    "select miss",
+    "select past a usable bucket outside the group"
 };
 
 // selectors: descriptors written by an earlier stage's action into one of two reserved
@@ -202,6 +203,8 @@ function automatic void rp_results(match_res_t r, rp_stage_t c, ref string names
       SEL_FALLBACK: names.push_back("select fallback");
       default: names.push_back(r.sel.desc_valid ? "select miss" : "select without descriptor");
     endcase
+    if (r.sel.outside && (r.sel.choice == SEL_FALLBACK || (r.sel.choice == SEL_MISS && r.sel.desc_valid)))
+      names.push_back("select past a usable bucket outside the group");
   end
   if (!r.hit)
     names.push_back((c.kind == MATCH_KEYLESS || c.kind > MATCH_SELECT) ? "keyless" : "miss");
@@ -1749,7 +1752,9 @@ endfunction
 // Bucket rows for the rows that the flows reach, capped, and LIVE words, drawn until the
 // flows take every choice. A choice that no flow takes is then set up on a row of its own:
 // a usable primary, a backup behind a down primary, a usable primary of the group behind
-// both, or nothing usable in the group.
+// both, or nothing usable in the group. The last two go to a group of one, two or four
+// buckets where there is one, with usable primaries in the rest of its row, so that a
+// choice taken outside the group shows.
 function automatic void rp_plan_select(int unsigned k, stage_cfg_t cfg, model_phv_t phvs[$]);
   stage_cfg_t cfgs[$];
   bit seen_row[int];
@@ -1757,6 +1762,9 @@ function automatic void rp_plan_select(int unsigned k, stage_cfg_t cfg, model_ph
   bit [EXACT_RAM_W-1:0] primary[$];
   bit [EXACT_RAM_W-1:0] backup[$];
   bit [3:0] choices;
+  bit outside;
+  bit narrow;
+  bit done;
   cfgs.push_back(cfg);
   if (rp_variant[k] && !rp_sel_twin[k]) begin
     stage_cfg_t other;
@@ -1795,48 +1803,73 @@ function automatic void rp_plan_select(int unsigned k, stage_cfg_t cfg, model_ph
         rp_plan.exact_ram[k][1][rows[i]] = backup[i];
       end
       choices = '0;
+      outside = 1'b0;
+      narrow  = 1'b0;
       foreach (phvs[i]) begin
         sel_result_t r;
         r = rp_plan.select_lookup(k, cfg, phvs[i], rp_plan.live_vector(k));
-        if (r.desc_valid) choices[r.choice] = 1'b1;
+        if (!r.desc_valid) continue;
+        choices[r.choice] = 1'b1;
+        if (r.outside && (r.choice == SEL_FALLBACK || r.choice == SEL_MISS)) outside = 1'b1;
+        if (sel_size(r.desc) < 3) narrow = 1'b1;
       end
-      if (choices == '1 || pass == 1) break;
-      for (int want = 0; want < 4; want++) begin
-        if (choices[want]) continue;
-        foreach (phvs[i]) begin
-          sel_result_t r;
-          int at;
-          int unsigned slot;
-          int unsigned group_slots[$];
-          r  = rp_plan.select_lookup(k, cfg, phvs[i], '0);
-          at = -1;
-          foreach (rows[j]) if (rows[j] == r.index / SEL_BUCKETS_PER_ROW) at = j;
-          if (!r.desc_valid || at < 0 || pinned.exists(at)) continue;
-          slot = r.index % SEL_BUCKETS_PER_ROW;
-          for (int t = 0; t < SEL_BUCKETS_PER_ROW; t++)
-          if (t != slot && sel_group_slot(r.desc, r.index, t)) group_slots.push_back(t);
-          if (want == SEL_FALLBACK && group_slots.size() == 0) continue;
-          pinned[at] = 1'b1;
-          case (want)
-            SEL_PRIMARY: rp_set_bucket(primary[at], slot, rp_member_bucket(k, 1'b1));
-            SEL_BACKUP: begin
-              rp_set_bucket(primary[at], slot, rp_member_bucket(k, 1'b0));
-              rp_set_bucket(backup[at], slot, rp_member_bucket(k, 1'b1));
-            end
-            default: begin
-              rp_set_bucket(primary[at], slot, rp_member_bucket(k, 1'b0));
-              rp_set_bucket(backup[at], slot, rp_member_bucket(k, 1'b0));
-              foreach (group_slots[g]) rp_set_bucket(primary[at], group_slots[g], '0);
-              if (want == SEL_FALLBACK)
-                rp_set_bucket(primary[at], group_slots[$urandom_range(group_slots.size()-1, 0)],
-                              rp_member_bucket(k, 1'b1));
-            end
-          endcase
-          break;
+      done = choices == '1 && (outside || !narrow);
+      if (done || pass == 1) break;
+
+      // the fifth want is a miss in a group of one, two or four past a usable bucket outside it
+      for (int want = 0; want < 5; want++) begin
+        int unsigned goal;
+        bit placed;
+        if (want < 4 && choices[want]) continue;
+        if (want == 4 && (outside || !narrow)) continue;
+        goal   = (want == 4) ? SEL_MISS : want;
+        placed = 1'b0;
+        for (int prefer = 1; prefer >= 0 && !placed; prefer--) begin
+          foreach (phvs[i]) begin
+            sel_result_t r;
+            int at;
+            int unsigned slot;
+            int unsigned group_slots[$];
+            r  = rp_plan.select_lookup(k, cfg, phvs[i], '0);
+            at = -1;
+            foreach (rows[j]) if (rows[j] == r.index / SEL_BUCKETS_PER_ROW) at = j;
+            if (!r.desc_valid || at < 0 || pinned.exists(at)) continue;
+            if ((prefer || want == 4) && goal != SEL_PRIMARY && goal != SEL_BACKUP && sel_size(
+                    r.desc
+                ) >= 3)
+              continue;
+            slot = r.index % SEL_BUCKETS_PER_ROW;
+            for (int t = 0; t < SEL_BUCKETS_PER_ROW; t++)
+            if (t != slot && sel_group_slot(r.desc, r.index, t)) group_slots.push_back(t);
+            if (goal == SEL_FALLBACK && group_slots.size() == 0) continue;
+            pinned[at] = 1'b1;
+            placed = 1'b1;
+            case (goal)
+              SEL_PRIMARY: rp_set_bucket(primary[at], slot, rp_member_bucket(k, 1'b1));
+              SEL_BACKUP: begin
+                rp_set_bucket(primary[at], slot, rp_member_bucket(k, 1'b0));
+                rp_set_bucket(backup[at], slot, rp_member_bucket(k, 1'b1));
+              end
+              default: begin
+                // usable primaries outside a group of one, two or four, which the choice passes
+                for (int t = 0; t < SEL_BUCKETS_PER_ROW; t++)
+                if (!sel_group_slot(r.desc, r.index, t))
+                  rp_set_bucket(primary[at], t, rp_member_bucket(k, 1'b1));
+                rp_set_bucket(primary[at], slot, rp_member_bucket(k, 1'b0));
+                rp_set_bucket(backup[at], slot, rp_member_bucket(k, 1'b0));
+                foreach (group_slots[g]) rp_set_bucket(primary[at], group_slots[g], '0);
+                if (goal == SEL_FALLBACK)
+                  rp_set_bucket(primary[at], group_slots[$urandom_range(group_slots.size()-1, 0)],
+                                rp_member_bucket(k, 1'b1));
+              end
+            endcase
+            break;
+          end
+          if (want == 4) break;
         end
       end
     end
-    if (choices == '1) break;
+    if (done) break;
   end
 
   // way-0 rows ahead of way-1 rows, as software changes primaries
