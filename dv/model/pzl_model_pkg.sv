@@ -37,7 +37,8 @@ package pzl_model_pkg;
     bit [NUM_CONT-1:0] valid;
   } model_phv_t;
 
-  // selector lookup of one packet; slot and way name the bucket taken
+  // selector lookup of one packet; slot and way name the bucket taken, and outside is set
+  // when a usable primary of the way-0 row lies outside the packet's group
   typedef struct {
     bit                 desc_valid;
     bit [31:0]          desc;
@@ -46,6 +47,7 @@ package pzl_model_pkg;
     int unsigned        slot;
     int unsigned        way;
     sel_bucket_t        bucket;
+    bit                 outside;
   } sel_result_t;
 
   typedef struct {
@@ -366,6 +368,8 @@ package pzl_model_pkg;
     bit [31:0] live_reg[NUM_STAGES][LIVE_WORDS];
     bit [31:0] live_seen[NUM_STAGES][LIVE_WORDS];
     live_change_t live_q[NUM_STAGES][$];
+    // clock in which the last selector lookup of each stage read LIVE, -1 for none known
+    longint live_read_last[NUM_STAGES];
 
     // deparser and digest
     bit [31:0] emit_reg[EMIT_ENTRIES];
@@ -433,6 +437,7 @@ package pzl_model_pkg;
       for (int k = 0; k < NUM_STAGES; k++) begin
         for (int t = 0; t < STATE_TABLES; t++) touched[k][t].delete();
         live_q[k].delete();
+        live_read_last[k]  = -1;
         sel_undescribed[k] = 0;
       end
       foreach (live_reg[k, n]) begin
@@ -1458,6 +1463,14 @@ package pzl_model_pkg;
       primaries = exact_ram[stage][0][result.index/SEL_BUCKETS_PER_ROW];
       backups = exact_ram[stage][1][result.index/SEL_BUCKETS_PER_ROW];
       result.slot = result.index % SEL_BUCKETS_PER_ROW;
+      for (int t = 0; t < SEL_BUCKETS_PER_ROW; t++) begin
+        if (!sel_group_slot(
+                result.desc, result.index, t
+            ) && sel_usable(
+                sel_row_bucket(primaries, t), live
+            ))
+          result.outside = 1;
+      end
       candidate = sel_row_bucket(primaries, result.slot);
       if (sel_usable(candidate, live)) begin
         result.choice = SEL_PRIMARY;
@@ -1495,6 +1508,7 @@ package pzl_model_pkg;
       if (cfg.kind == MATCH_SELECT) begin
         result.selector = 1;
         result.sel = select_lookup(stage, cfg, phv, live_vector(stage, live_at));
+        if (live_at > live_read_last[stage]) live_read_last[stage] = live_at;
         if (!result.sel.desc_valid) sel_undescribed[stage]++;
         sel_tally[stage][result.sel.choice]++;
         if (result.sel.choice != SEL_MISS) begin
