@@ -96,6 +96,7 @@ TEST.top_spec_rules := $(TOP_FILES) tb 72 -initreg random:72 +TEST=spec_rules +s
 TEST.top_ternary_flip := $(TOP_FILES) tb 73 -initreg random:73 +TEST=ternary_flip +seed=73
 TEST.top_held_release := $(TOP_FILES) tb 74 -initreg random:74 +TEST=held_release +seed=74
 TEST.top_ternary_edges := $(TOP_FILES) tb 75 -initreg random:75 +TEST=ternary_edges +seed=75
+TEST.top_live_timing := $(TOP_FILES) tb 76 -initreg random:76 +TEST=live_timing +seed=76
 
 # the formal checkers of dv/sva bound into the whole top, for every test above
 TOP_SVA_FILES := dv/tb/top_sva_tb.f
@@ -117,7 +118,7 @@ TEST.top_egress := $(EGRESS_FILES) tb 82 -initreg random:82 +TEST=egress +seed=8
 # Top-level tests at a CI length: the same test and seed with less traffic or fewer
 # repetitions of a check, every kind of check of the full test, and a watchdog near
 # twice the length
-TEST.top_l2l3_ci := $(TEST.top_l2l3) +packets=1500 +max_cycles=60000
+TEST.top_l2l3_ci := $(TEST.top_l2l3) +packets=1500 +sel_ci +max_cycles=60000
 TEST.top_deep_parse_ci := $(TEST.top_deep_parse) +packets=1200 +max_cycles=60000
 TEST.top_errors_ci := $(TEST.top_errors) +no_saturation +short_unclaimed +max_cycles=110000
 TEST.top_random_program_ci := $(subst +max_cycles=3000000,,$(TEST.top_random_program_s1)) +rp_packets=250 +rp_fill=25 +max_cycles=120000

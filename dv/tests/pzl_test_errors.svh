@@ -409,7 +409,7 @@ task automatic eh_holes();
       12'(32'h260 + 4 * $urandom_range(800, 1))
   };
   stage_holes = '{
-      12'h02C,
+      12'h030,
       12'h03C,
       12'h120,
       12'h13C,
@@ -426,6 +426,8 @@ task automatic eh_holes();
       12'h2C0,
       12'h7FC,
       12'h808,
+      12'h83C,
+      12'h880,
       12'hFFC
   };
   parser_holes = '{12'h004, 12'h0FC, 12'h150, 12'h17C, 12'h188, 12'hFFC};
@@ -459,14 +461,15 @@ task automatic eh_holes();
   for (int s = 0; s < NUM_STAGES; s++) begin
     logic [11:0] picks[$];
     picks = '{
-        12'(32'h02C + 4 * $urandom_range(4, 0)),
+        12'(32'h030 + 4 * $urandom_range(3, 0)),
         12'(32'h120 + 4 * $urandom_range(7, 0)),
         12'(32'h148 + 4 * $urandom_range(13, 0)),
         12'(32'h18C + 16 * $urandom_range(3, 0)),
         12'(32'h1C0 + 4 * $urandom_range(15, 0)),
         12'(32'h220 + 4 * $urandom_range(7, 0)),
         12'(32'h2C0 + 4 * $urandom_range(335, 0)),
-        12'(32'h808 + 4 * $urandom_range(509, 0))
+        12'(32'h808 + 4 * $urandom_range(13, 0)),
+        12'(32'h880 + 4 * $urandom_range(479, 0))
     };
     foreach (picks[i]) begin
       eh_read(tb.u_drv.stage_addr(s, picks[i]));
@@ -1108,7 +1111,7 @@ task automatic test_error_handling();
   /*verilator no_inline_task*/
   int unsigned stages[$];
   eh_short = $test$plusargs("short_unclaimed");
-  stages = '{0, 5, 11};
+  stages   = '{0, 5, 11};
   if (eh_short) stages = '{0, 11};
   eh_watch = 1'b1;
   start(256, 100, 8, 40, 100);
