@@ -10,7 +10,9 @@ read-modify-write loops and the registered stage boundary were reviewed the
 same way, and their cases are marked L and B, as was the banked ternary
 region, whose cases are marked T. The plan's egress pipeline was reviewed
 by one reviewer with the requirements, the plan and the ingress
-specification, and its cases are marked E. The table keeps each
+specification, and its cases are marked E. The selector match kind was reviewed
+by one reviewer with the requirements, the plan with its selection section
+and the specification, and its cases are marked S. The table keeps each
 failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
@@ -555,3 +557,71 @@ failing case, its severity, the fix, and the test or run that covers it.
        unit of its own, and ``make gate-top`` runs one egress top-level test
        with its netlist.
      - ``make pnr``, ``make gate``, ``make gate-top`` (see Sign-off).
+   * - S1
+     - The CRC is linear, so a seed only XORs a constant into the hash. An
+       ECMP table of 16 buckets (next hop = bucket mod 4) followed by a LAG
+       table of 16 buckets (port = bucket mod 4) on the same flow fields gives
+       port = next hop XOR a constant, so every flow of a next hop leaves on
+       one port.
+     - wrong output
+     - The selector's hash is a banked choice of the way-0 or way-1 CRC and of
+       a 14-bit window of it. The specification states that seeds do not
+       decorrelate and that tables in series take different choices.
+     - ``top_l2l3_ci`` (the spread group: each next hop's flows counted per
+       LAG port from the outputs and from the model, every port carrying
+       packets); ``select`` unit bench (both CRCs, every window).
+   * - S2
+     - A liveness index is reused right after the posted row write that
+       removed the old member. The ring write lands in the stage ahead of the
+       row's control slot, so packets on that bucket reach the new member of
+       the old index in between.
+     - wrong output
+     - Software fences the posted row writes with a read command and waits
+       for busy to clear before it sets a liveness bit; the specification
+       states the procedure.
+     - ``top_l2l3_ci`` (an index reused behind a fence with the row's flows
+       offered around it, and a return of both members of a group behind a
+       fence, no packet to a dead member); ``+sel_no_fence`` shows that the
+       flow monitor fails the run without the fence.
+   * - S3
+     - A bucket {A, B} with A failed becomes {B, C} by two row writes. With
+       the way-1 row first, packets between the two slots see dead A and live
+       C and go to C, then back to B.
+     - wrong output
+     - When a primary changes, the way-0 row is written before the way-1
+       row.
+     - ``top_l2l3_ci`` (flow monitor failing any move the step does not
+       allow and any second move within a step, and counting the flows moved
+       against the test's own tables); ``+sel_way1_first`` shows that the
+       monitor fails the wrong order.
+   * - S4
+     - Two members of one group fail together. Buckets whose primary and
+       backup are those two take the miss while members of the group are
+       still up, until software has rewritten the rows.
+     - wrong output
+     - When both candidates are down, the lowest usable primary of the same
+       group in the way-0 row already read is taken, within the group's own
+       slots for groups under eight buckets.
+     - ``top_l2l3_ci`` (next hops 2 and 3 failing in one ``LIVE`` write, no
+       packet of the group dropped; the slot group with a usable primary
+       outside its own slots); ``select`` unit bench (every valid and live
+       combination and every fallback slot, groups below and above eight
+       buckets); ``make formal`` (``pzl_select``, proved by induction).
+   * - S5
+     - The two-core CI run had 205 s to spare. A new top-level run costs
+       about 135 s in the simulator and again in coverage, and a rewrite of a
+       16K-bucket group takes about 98,000 clocks.
+     - missed CI budget
+     - No new CI run: the selectors and the resilience phase join
+       ``top_l2l3_ci`` with groups of at most 64 buckets, the 16K-bucket group
+       and its rewrites run in ``make regress``, and the added minutes are
+       measured.
+     - ``.ci/run`` from a clean clone (see the sign-off record); the cost of
+       the phase is in the test plan (Selector resilience).
+   * - S6
+     - Per-bucket load of a 16K-bucket group cannot be counted, because
+       buckets 100 and 8,292 share counter pair 100.
+     - minor
+     - The specification states that per-bucket counting holds within the
+       counter array's 8,192 pairs and the meters' 1,024 rows.
+     - None needed beyond the specification (Selector match).
