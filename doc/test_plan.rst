@@ -150,8 +150,16 @@ seen.
    * - ``top_stateful_idle``
      - stages that do not run (disabled, skipped, jumped over) change no row
    * - ``top_random_program``
-     - random programs with every feature active, control operations of
-       every kind under traffic, TM and digest backpressure, four seeds
+     - random programs with every feature active, selector tables among
+       them, control operations of every kind under traffic, TM and digest
+       backpressure, four seeds
+   * - ``top_live_timing``
+     - ``LIVE`` writes that take the primary member of a selector in stage 0
+       and in stage 11 down and back up under back-to-back traffic of one
+       flow, all stages under match dependency; the primary, backup and miss
+       actions write different user words, and the headers accepted in the
+       clock before and in the clock of each boundary that the ring timing
+       gives must be seen, with the old and the new choice
    * - ``top_errors``
      - every error source at the top level: addresses past the end of every
        table in three stages, bad ops, tables and stages, holes of every
@@ -439,6 +447,40 @@ values reach the first table, so a flow selects the same gateway row under
 traffic, apart from comparisons 1 to 3, which may read values that change
 from packet to packet.
 
+Every program also holds one to three selector tables, in the sixth table of
+60 % of the programs and in tables after the six, with a third one in the
+full form only. A selector reads its descriptor either from W46 or W47, which
+no other slot writes, or from a parsed container. W46 and W47 are written by
+the actions of an earlier enabled stage from one field of every action-data
+row of that stage, by action 0 and by three quarters of the other
+actions, so some packets miss without a descriptor, and the selector's stage
+then stays under match dependency in both phases. A parsed descriptor takes
+its group size from bits 19:16 as the flows carry them. Groups hold
+2\ :sup:`0` to 2\ :sup:`6` buckets in the CI form and up to 2\ :sup:`15`
+(taken as 2\ :sup:`14`) in the full form, at random bases, with bits outside
+the two descriptor fields set in 20 % of them. The CRC and the window, a
+quarter of the windows above 18, are drawn. A selector whose key hashes the
+flows to fewer than three values takes the parsed bytes that differ most
+between the flows.
+
+The planner writes way-0 and way-1 rows for the rows that the flows reach, at
+most 10 in the CI form and 40 in the full form, with random buckets (85 %
+valid, 90 % of them on one of three to six members' liveness indices) and
+random LIVE words in which each member is up or down. It draws them up to
+eight times until the flows take every choice, and sets up a choice still
+missing on a row of its own, a fallback or a miss in a group of one, two or
+four buckets with usable primaries in the rest of its row where there is such
+a group. The first selector with its descriptor from an
+earlier stage, and 40 % of the others, have an exact table in the other bank,
+in rows below 1024 while the groups lie above, so flips switch the stage
+between an exact and a selector table. Under traffic, 10 % of the control
+operations take a member down or up through ``LIVE``, rewrite a row pair way
+0 first, or read a bucket row or a ``LIVE`` word back. For a ``LIVE`` write
+the scoreboard holds the packets back from the model for a latency before the
+write, and gives them to it once the write's response has set the clock from
+which each stage holds the new word. The selector lookups of each stage are
+printed by choice.
+
 After planning, each of the 24 flows is run through the planning model and its
 results are named as the end-of-test check names them. A program in which no
 flow reaches one of the goals is drawn again, up to 16 times, and a program
@@ -471,6 +513,14 @@ are the flows as drawn (62 %), flows with one byte or the length changed
    * - ternary region skip
      - a ternary lookup in which an entry outside the region of the
        packet's bank would have won over the whole table
+   * - select primary, select backup, select fallback, select miss
+     - a selector lookup that takes its primary, its backup or a usable
+       primary of its group in the way-0 row, or no bucket although its
+       descriptor is valid
+   * - select past a usable bucket outside the group
+     - a fallback, or a miss with a valid descriptor, in a group of one, two
+       or four buckets whose way-0 row holds a usable primary outside the
+       group
 
 About half of the ternary tables get a region: the whole table, a part of
 it, a region cut at the end or, for a chained table that holds no goal, a
@@ -1190,7 +1240,12 @@ Unit benches
      - the reference model against hand-computed values, the ternary region
        among them (its edges, count 0, regions cut at 256 entries and 128
        pairs, a region wholly past the last pair, the region and chaining of
-       each bank across flips, and ``clipped`` from the shadow bank)
+       each bank across flips, and ``clipped`` from the shadow bank), and the
+       selector (each choice, group sizes 0, 1, 2, 3, 14 and 15, an
+       unaligned base, windows 0, 9, 18 and 25, the way-1 CRC and seed, a
+       bucket index above the counter array, descriptors not valid and
+       8 bits wide, kinds 5 to 7, the ``LIVE`` registers, and the clock from
+       which a packet sees a ``LIVE`` write)
    * - ``layout``
      - every offset, field, code and size of the register header against
        the packages and against the numbers that the interface specification
