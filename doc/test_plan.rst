@@ -904,7 +904,14 @@ of ``make run-one``.
        those of the full test at the same seed. The load takes 39,207 clocks
        instead of 44,090, and the variant runs 59,675 clocks instead of
        67,406. ``top_random_program_ci`` runs seed 11 at the same length in
-       the full list, in 61,156 clocks instead of 67,171.
+       the full list, in 61,156 clocks instead of 67,171. With the selector
+       tables the variant's load takes 40,833 clocks and the variant runs
+       76,621 (59,675 before them). The two traffic phases take most of the
+       difference, 16,038 clocks instead of 4,682, because the gaps between
+       headers are drawn afresh every 64 headers and the draws that the
+       selectors add change which gaps come up. ``top_random_program_s1``
+       runs 95,084 clocks with them. ``top_random_program_ci`` and the full
+       test at seeds 12 to 14 were not run again.
    * - ``top_reset_traffic`` (600 packets), ``top_reset_traffic_s2``
      - ``top_reset_traffic_ci`` (200 packets, fewer registers and rows read
        back)
