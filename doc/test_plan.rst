@@ -853,8 +853,8 @@ write (each flow only on its member before or after the step, and never back
 to the old one), and once the last write has taken effect waits until every
 flow has been seen again.
 
-The flow monitor (``dv/tb/pzl_tb_flow_mon.sv``) has code of its own and no
-part of the reference model. It reads each packet's flow from the emitted
+The flow monitor (``dv/tb/pzl_tb_flow_mon.sv``) shares no code with the
+reference model. It reads each packet's flow from the emitted
 header and its member from the two tags in the metadata user words. Between
 steps a flow must stay on its member. During a step a flow may only go from
 its member before the step to its member after it, and the monitor fails a
@@ -865,8 +865,9 @@ step every flow must have been seen after the step, and the number of flows
 that moved must equal the number whose member the test's tables changed.
 Every packet is also compared with the reference model by the scoreboard.
 
-A packet reads ``LIVE`` up to a latency after it reached the parser, so the
-scoreboard keeps the model deferred through the phase: each slot waits in
+A packet reads ``LIVE`` long after it has reached the parser (up to 123
+clocks after its acceptance, in stage 11), so the scoreboard keeps the model
+deferred through the phase: each slot waits in
 stream order, and a packet reaches the model once every LIVE write that it can
 read has answered, 127 clocks after its acceptance with the program's
 latency of 136. The model places each LIVE write by the clock of its response
@@ -956,8 +957,9 @@ traffic. No flip is issued meanwhile.
      - 4,045
      - 55
 
-A fence is a read command followed by a wait for ``CMD_STATUS.busy`` to
-clear. The index reuse comes right behind the last row write that removed
+The counts are those of the simulator. Verilator draws other flows and moves
+17, 0, 31, 0, 15, 16, 16, 17 and 0 flows in the CI form. A fence is a read
+command followed by a wait for ``CMD_STATUS.busy`` to clear. The index reuse comes right behind the last row write that removed
 the old member, and the feeder offers the flows of that row around it, so a
 bit set without the fence would send them to the dead member. In the
 addition step the feeder offers only the flows of one row while its way-0

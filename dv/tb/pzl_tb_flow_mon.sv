@@ -3,12 +3,12 @@ module pzl_tb_flow_mon
   import pzl_phv_pkg::*;
   import pzl_tb_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input longint               i_cycle,
-    input logic                 i_valid,
-    input logic [ HDR_BITS-1:0] i_hdr,
-    input logic [META_BITS-1:0] i_meta
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input longint                 i_cycle,
+    input logic                   i_valid,
+    input logic   [ HDR_BITS-1:0] i_hdr,
+    input logic   [META_BITS-1:0] i_meta
 );
 
   // a member is {next hop, port}, each 0xFFFF for a miss of its table
@@ -47,23 +47,23 @@ module pzl_tb_flow_mon
   longint      outputs = 0;
   int unsigned report_limit = 20;
 
-  flow_t       flows        [$];
-  int          flow_of      [bit [95:0]];
+  flow_t       flows              [$];
+  int          flow_of            [bit       [95:0]];
   bit          step_open = 1'b0;
   string       step_name = "load";
   longint      strict_from = 0;
   longint      step_packets = 0;
   longint      step_backups = 0;
-  step_log_t   steps        [$];
+  step_log_t   steps              [$];
 
   // packets per member, for outputs in clocks count_from to count_to - 1
   longint      count_from = -1;
   longint      count_to = -1;
-  longint      member_packets [int];
+  longint      member_packets     [int];
 
   // flow of each output by its index since reset, while tracking is on
   bit          tracking = 1'b0;
-  int          out_flow       [longint];
+  int          out_flow           [longint];
 
   function automatic void fail(string msg);
     errors++;
@@ -150,15 +150,20 @@ module pzl_tb_flow_mon
     step_log_t log;
     int moved = 0;
     foreach (flows[i]) begin
-      if (!flows[i].settled) fail($sformatf("step %s: flow %0d not seen after the step", step_name, i));
+      if (!flows[i].settled)
+        fail($sformatf("step %s: flow %0d not seen after the step", step_name, i));
       if (flows[i].origin != flows[i].target && flows[i].changes != 1)
         fail($sformatf(
              "step %s: flow %0d changed %0d times from %s to %s",
              step_name,
              i,
              flows[i].changes,
-             member_name(flows[i].origin),
-             member_name(flows[i].target)
+             member_name(
+                 flows[i].origin
+             ),
+             member_name(
+                 flows[i].target
+             )
              ));
       if (flows[i].changes == 1 && flows[i].last == flows[i].target) moved++;
     end
@@ -170,7 +175,7 @@ module pzl_tb_flow_mon
     log.packets = step_packets;
     log.backups = step_backups;
     steps.push_back(log);
-    step_open = 1'b0;
+    step_open   = 1'b0;
     strict_from = 0;
     return moved;
   endfunction
@@ -188,23 +193,38 @@ module pzl_tb_flow_mon
         word[15:0] != 16'(MISS);
   endfunction
 
-  function automatic void observe(bit [HDR_BITS-1:0] hdr, bit [META_BITS-1:0] meta,
-                                  longint cycle);
-    tm_meta_t    m;
-    bit   [95:0] id;
-    int unsigned hop;
-    int unsigned port;
-    bit          hop_backup;
-    bit          port_backup;
-    int          seen;
-    int          f;
-    bit          strict;
-    m  = tm_meta_t'(meta);
+  function automatic void observe(bit [HDR_BITS-1:0] hdr, bit [META_BITS-1:0] meta, longint cycle);
+    tm_meta_t           m;
+    bit          [95:0] id;
+    int unsigned        hop;
+    int unsigned        port;
+    bit                 hop_backup;
+    bit                 port_backup;
+    int                 seen;
+    int                 f;
+    bit                 strict;
+    m = tm_meta_t'(meta);
     // plain IPv4 UDP as the L2/L3 deparser emits it
-    id = flow_id(32'(get_field(hdr, 26, 4)), 32'(get_field(hdr, 30, 4)), 16'(get_field(hdr, 34, 2)),
-                 16'(get_field(hdr, 36, 2)));
-    if (get_field(hdr, 12, 2) != 16'h0800 || get_field(hdr, 23, 1) != 8'd17 ||
-        !flow_of.exists(id)) begin
+    id = flow_id(
+        32'(get_field(
+            hdr, 26, 4
+        )),
+        32'(get_field(
+            hdr, 30, 4
+        )),
+        16'(get_field(
+            hdr, 34, 2
+        )),
+        16'(get_field(
+            hdr, 36, 2))
+    );
+    if (get_field(
+            hdr, 12, 2
+        ) != 16'h0800 || get_field(
+            hdr, 23, 1
+        ) != 8'd17 || !flow_of.exists(
+            id
+        )) begin
       foreign++;
       return;
     end
@@ -212,11 +232,17 @@ module pzl_tb_flow_mon
     observed++;
     step_packets++;
     if (tracking) out_flow[outputs] = f;
-    if (!decode_word(m.user[HOP_USER], TAG_HOP, TAG_HOP_BACKUP, HOP_MISS_WORD, hop, hop_backup) ||
-        !decode_word(m.user[PORT_USER], TAG_PORT, TAG_PORT_BACKUP, PORT_MISS_WORD, port, port_backup))
-    begin
-      fail($sformatf("flow %0d: next hop word %08h, port word %08h name no member", f,
-                     m.user[HOP_USER], m.user[PORT_USER]));
+    if (!decode_word(
+            m.user[HOP_USER], TAG_HOP, TAG_HOP_BACKUP, HOP_MISS_WORD, hop, hop_backup
+        ) || !decode_word(
+            m.user[PORT_USER], TAG_PORT, TAG_PORT_BACKUP, PORT_MISS_WORD, port, port_backup
+        )) begin
+      fail($sformatf(
+           "flow %0d: next hop word %08h, port word %08h name no member",
+           f,
+           m.user[HOP_USER],
+           m.user[PORT_USER]
+           ));
       return;
     end
     if (hop_backup || port_backup) step_backups++;
@@ -231,19 +257,29 @@ module pzl_tb_flow_mon
            "step %s: flow %0d on %s at clock %0d, %s expected",
            step_name,
            f,
-           member_name(seen),
+           member_name(
+               seen
+           ),
            cycle,
-           member_name(flows[f].target)
+           member_name(
+               flows[f].target
+           )
            ));
     end else if (!strict && seen != flows[f].origin && seen != flows[f].target) begin
       fail($sformatf(
            "step %s: flow %0d on %s at clock %0d, only %s or %s allowed",
            step_name,
            f,
-           member_name(seen),
+           member_name(
+               seen
+           ),
            cycle,
-           member_name(flows[f].origin),
-           member_name(flows[f].target)
+           member_name(
+               flows[f].origin
+           ),
+           member_name(
+               flows[f].target
+           )
            ));
     end
     if (flows[f].seen_once && seen != flows[f].last) begin
@@ -253,7 +289,9 @@ module pzl_tb_flow_mon
              "step %s: flow %0d changed a second time, to %s at clock %0d",
              step_name,
              f,
-             member_name(seen),
+             member_name(
+                 seen
+             ),
              cycle
              ));
     end

@@ -52,7 +52,22 @@ module pzl_test_prog_select
   localparam int unsigned SlotHop = 13;
   localparam int unsigned NewHop = 14;
   localparam int unsigned HopLive[NumHops] = '{
-      60, 65, 70, 75, 80, 85, 200, 233, 266, 299, 320, 352, 383, 480, 70, 511
+      60,
+      65,
+      70,
+      75,
+      80,
+      85,
+      200,
+      233,
+      266,
+      299,
+      320,
+      352,
+      383,
+      480,
+      70,
+      511
   };
 
   function automatic int unsigned hop_live(int unsigned hop);
@@ -102,7 +117,7 @@ module pzl_test_prog_select
   endfunction
 
   function automatic sel_bucket_t make_bucket(int unsigned t, int unsigned member, bit backup,
-                                               int reserved = -1);
+                                              int reserved = -1);
     sel_bucket_t b;
     b.valid = 1'b1;
     if (t == ECMP) begin
@@ -144,12 +159,12 @@ module pzl_test_prog_select
       group[g].word = desc_word(group[g].size, group[g].base, (g == GSingle) ? 32'h0 : $urandom);
     end
     crc_sel = '{1'b0, 1'b1};
-    window = '{0, full ? 31 : 18};
+    window  = '{0, full ? 31 : 18};
   endfunction
 
   // routes 0 to 47 of the L2/L3 program, by group
   function automatic void assign_routes(int unsigned num_ips);
-    int unsigned plan[NumGroups] = '{14, 14, 4, 4, 4, 4, 4};
+    int unsigned plan  [NumGroups] = '{14, 14, 4, 4, 4, 4, 4};
     int unsigned r = 0;
     route_group.delete();
     for (int g = 0; g < NumGroups; g++) begin
@@ -187,8 +202,8 @@ module pzl_test_prog_select
     // bucket b to next hop b mod 4 in both stages, the case where equal hashes tie port to hop
     for (int unsigned b = 0; b < 16; b++) begin
       set_bucket(ECMP, 0, group[GSpread].base + b, make_bucket(ECMP, SpreadFirst + b % 4, 1'b0));
-      set_bucket(ECMP, 1, group[GSpread].base + b, make_bucket(ECMP, SpreadFirst + (b + 1) % 4,
-                                                                1'b1));
+      set_bucket(ECMP, 1, group[GSpread].base + b, make_bucket(ECMP, SpreadFirst + (b + 1) % 4, 1'b1
+                 ));
     end
 
     // row 0: two-bucket groups in slots 0 and 1 and in 2 and 3, the one-bucket group in slot 5
@@ -363,7 +378,7 @@ module pzl_test_prog_select
     // bucket counters: hits by bucket index, misses in the miss resource
     tb.u_drv.stage_write(EcmpStage, SREG_ACTION_MAP + 12'(4 * (ActHop / 4)), 32'h0040_4040);
     foreach (slots[i]) slots[i] = '0;
-    slots[CHopTag] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd0);
+    slots[CHopTag]  = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd0);
     slots[CLagDesc] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd2);
     slots[H_BASE+1] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd6);
     slots[H_BASE+2] = vslot(VOP_SET, BSRC_ACTION_DATA, 0, 0, 5'd7);
@@ -388,7 +403,7 @@ module pzl_test_prog_select
     tb.u_test.u_prog.instr_later(LagStage, ActPortBackup, slots);
     foreach (slots[i]) slots[i] = '0;
     slots[CPortTag] = vslot(VOP_SET, BSRC_IMM, 16'h7F00);
-    slots[C_FLAGS] = vslot(VOP_SET, BSRC_IMM, 16'd1);
+    slots[C_FLAGS]  = vslot(VOP_SET, BSRC_IMM, 16'd1);
     tb.u_test.u_prog.instr_later(LagStage, ActPortMiss, slots);
 
     for (int t = 0; t < 2; t++) begin
@@ -410,8 +425,13 @@ module pzl_test_prog_select
     /*verilator no_inline_task*/
     for (int unsigned h = 0; h < NumHops; h++) begin
       tb.u_drv.ad_write(EcmpStage, HopAd + h, {
-                        128'd0, 16'(16'h0100 + h), 16'(16'h5E00 | h), lag_desc[h], 32'hB000_0000 | 32'(h),
-                        32'hA000_0000 | 32'(h)});
+                        128'd0,
+                        16'(16'h0100 + h),
+                        16'(16'h5E00 | h),
+                        lag_desc[h],
+                        32'hB000_0000 | 32'(h),
+                        32'hA000_0000 | 32'(h)
+                        });
       for (int unsigned j = 0; j < LagPorts; j++) begin
         int unsigned p = port_of(h, j);
         tb.u_drv.ad_write(LagStage, PortAd + p, {

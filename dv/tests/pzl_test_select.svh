@@ -41,23 +41,23 @@ typedef struct {
 } sel_step_t;
 
 // flows of the resilience phase and what the test's tables give for each
-pkt_desc_t   sel_desc        [$];
-int          sel_route       [$];
-bit  [127:0] flow_crc        [$];
-int unsigned sel_group       [$];
-int          sel_now         [$];
-int unsigned sel_erow        [$];
-int          sel_on_row      [int unsigned][$];
+pkt_desc_t           sel_desc              [$];
+int                  sel_route             [$];
+bit          [127:0] flow_crc              [$];
+int unsigned         sel_group             [$];
+int                  sel_now               [$];
+int unsigned         sel_erow              [$];
+int                  sel_on_row            [int unsigned][$];
 
 // feeder: a shuffled round over every flow, or the flows of one row while it is written
-bit          sel_feeding = 1'b0;
-int          sel_focus       [$];
-int unsigned sel_round       [$];
-sel_op_t     sel_ops         [$];
-sel_step_t   sel_steps       [$];
-longint      sel_plan_errors = 0;
-bit          sel_no_fence = 1'b0;
-bit          sel_way1_first = 1'b0;
+bit                  sel_feeding = 1'b0;
+int                  sel_focus             [$];
+int unsigned         sel_round             [$];
+sel_op_t             sel_ops               [$];
+sel_step_t           sel_steps             [$];
+longint              sel_plan_errors = 0;
+bit                  sel_no_fence = 1'b0;
+bit                  sel_way1_first = 1'b0;
 
 // control slots of table 0 at the parser input, by the number of packets ahead of them
 typedef struct {
@@ -66,10 +66,10 @@ typedef struct {
   int unsigned addr;
 } sel_slot_t;
 
-bit          sel_watch = 1'b0;
-longint      sel_packets_in = 0;
-sel_slot_t   sel_slots       [$];
-longint      sel_distance    [2][4];
+bit        sel_watch = 1'b0;
+longint    sel_packets_in = 0;
+sel_slot_t sel_slots          [$];
+longint    sel_distance       [2] [4];
 
 always @(posedge tb.clk) begin
   if (!tb.rst_n) begin
@@ -77,10 +77,10 @@ always @(posedge tb.clk) begin
   end else if (tb.u_sb.i_parser_in.slot.kind == SLOT_PKT) begin
     sel_packets_in++;
   end else if (tb.u_sb.i_parser_in.slot.kind == SLOT_CTRL && sel_watch &&
-               tb.u_sb.i_parser_in.slot.ctrl.op == OP_WRITE &&
-               tb.u_sb.i_parser_in.slot.ctrl.tbl == TBL_EXACT) begin
+             tb.u_sb.i_parser_in.slot.ctrl.op == OP_WRITE &&
+             tb.u_sb.i_parser_in.slot.ctrl.tbl == TBL_EXACT) begin
     sel_slots.push_back('{sel_packets_in, tb.u_sb.i_parser_in.slot.ctrl.stage,
-                          tb.u_sb.i_parser_in.slot.ctrl.addr});
+                        tb.u_sb.i_parser_in.slot.ctrl.addr});
   end
 end
 
@@ -126,8 +126,9 @@ endfunction
 
 function automatic int sel_route_of(int unsigned group_id);
   int routes[$];
-  foreach (u_selprog.route_group[r]) if (u_selprog.route_group[r] == group_id) routes.push_back(r);
-  return routes[$urandom_range(routes.size() - 1, 0)];
+  foreach (u_selprog.route_group[r])
+  if (u_selprog.route_group[r] == group_id) routes.push_back(r);
+  return routes[$urandom_range(routes.size()-1, 0)];
 endfunction
 
 // row of the ECMP table that each flow reads, for the feeder and the plan checks
@@ -138,7 +139,8 @@ function automatic void sel_index_rows();
     int unsigned row = 0;
     if (sel_route[f] >= 0)
       row = u_selprog.bucket_index(
-          u_selprog.ECMP, flow_crc[f], u_selprog.route_desc(sel_route[f])) >> SEL_SLOT_W;
+          u_selprog.ECMP, flow_crc[f], u_selprog.route_desc(sel_route[f])
+      ) >> SEL_SLOT_W;
     sel_erow.push_back(row);
     if (sel_route[f] >= 0) sel_on_row[row].push_back(f);
   end
@@ -175,7 +177,7 @@ function automatic hdr_in_t sel_packet(int f);
 endfunction
 
 function automatic int sel_pick();
-  if (sel_focus.size() != 0) return sel_focus[$urandom_range(sel_focus.size() - 1, 0)];
+  if (sel_focus.size() != 0) return sel_focus[$urandom_range(sel_focus.size()-1, 0)];
   if (sel_round.size() == 0) begin
     foreach (sel_desc[f]) sel_round.push_back(f);
     sel_round.shuffle();
@@ -240,7 +242,7 @@ function automatic void sel_undo(sel_op_t op);
   case (op.kind)
     SEL_OP_ROW: begin
       for (int unsigned s = 0; s < SEL_BUCKETS_PER_ROW; s++)
-        u_selprog.bucket[op.t][op.way][(op.row<<SEL_SLOT_W)|s] = op.old_buckets[s];
+      u_selprog.bucket[op.t][op.way][(op.row<<SEL_SLOT_W)|s] = op.old_buckets[s];
     end
     SEL_OP_LIVE: u_selprog.live[op.t][32*op.word+:32] = op.old_live;
     default: ;
@@ -251,7 +253,7 @@ endfunction
 function automatic void sel_plan_live(int unsigned t, int unsigned members[$], bit value);
   bit [LIVE_BITS-1:0] next = u_selprog.live[t];
   foreach (members[i]) begin
-    next[(t == u_selprog.ECMP) ? u_selprog.hop_live(members[i]) : members[i]] = value;
+    next[(t==u_selprog.ECMP)?u_selprog.hop_live(members[i]) : members[i]] = value;
   end
   if (value && !sel_no_fence) sel_ops.push_back(sel_fence_op());
   for (int unsigned n = 0; n < LIVE_WORDS; n++) begin
@@ -260,21 +262,13 @@ function automatic void sel_plan_live(int unsigned t, int unsigned members[$], b
   end
 endfunction
 
-// rows as planned so far, read back through the operations already in the plan
-function automatic sel_bucket_t sel_planned(int unsigned t, int unsigned way, int unsigned index);
-  for (int i = int'(sel_ops.size()) - 1; i >= 0; i--) begin
-    if (sel_ops[i].kind == SEL_OP_ROW && sel_ops[i].t == t && sel_ops[i].way == way &&
-        sel_ops[i].row == index >> SEL_SLOT_W)
-      return sel_ops[i].buckets[index%SEL_BUCKETS_PER_ROW];
-  end
-  return u_selprog.bucket[t][way][index];
-endfunction
-
 // Rows whose buckets change, way 0 before way 1 of each row (the other way round when the
-// test is told to break the rule). With by_block, every way-0 row of a block of block_rows
-// goes first and the way-1 rows follow, so that equal rows keep the staging registers.
+// test is told to break the rule). With block_rows above 1, the way-0 rows of each block of
+// that many rows go first and its way-1 rows follow, so that equal rows keep the staging
+// registers.
 function automatic void sel_plan_rows(int unsigned t, ref sel_bucket_t next[2][int unsigned],
-                                      input bit focus_last = 1'b0, input int unsigned block_rows = 1);
+                                      input bit focus_last = 1'b0,
+                                      input int unsigned block_rows = 1);
   int unsigned rows[$];
   bit seen[int unsigned];
   for (int unsigned w = 0; w < 2; w++) begin
@@ -285,7 +279,9 @@ function automatic void sel_plan_rows(int unsigned t, ref sel_bucket_t next[2][i
           seen[i>>SEL_SLOT_W] = 1'b1;
           rows.push_back(i >> SEL_SLOT_W);
         end
-      end while (next[w].next(i));
+      end while (next[w].next(
+          i
+      ));
     end
   end
   rows.sort();
@@ -346,7 +342,7 @@ function automatic void sel_plan_rewrite(int unsigned t, int unsigned base, int 
       int unsigned others[$];
       foreach (alive[j]) if (alive[j] != keep) others.push_back(alive[j]);
       if (others.size() == 0) continue;
-      pick = others[((block_rows > 1) ? b % SEL_BUCKETS_PER_ROW + (i >> 11) : b) % others.size()];
+      pick = others[((block_rows>1)?b%SEL_BUCKETS_PER_ROW+(i>>11) : b)%others.size()];
       if (!sel_dead(t, k) && u_selprog.member_of(t, k) != keep) pick = u_selprog.member_of(t, k);
       next[1][i] = u_selprog.make_bucket(t, pick, 1'b1, int'(reserved));
     end
@@ -393,9 +389,10 @@ function automatic void sel_plan_add(int unsigned t, int unsigned base, int unsi
   if (focus_row) begin
     int best = -1;
     foreach (sel_ops[i]) begin
-      if (sel_ops[i].kind == SEL_OP_ROW && sel_ops[i].t == u_selprog.ECMP &&
-          sel_on_row.exists(sel_ops[i].row) &&
-          (best < 0 || sel_on_row[sel_ops[i].row].size() > sel_on_row[sel_ops[best].row].size()))
+      if (sel_ops[i].kind == SEL_OP_ROW && sel_ops[i].t == u_selprog.ECMP && sel_on_row.exists(
+              sel_ops[i].row
+          ) && (best < 0 ||
+                sel_on_row[sel_ops[i].row].size() > sel_on_row[sel_ops[best].row].size()))
         best = i;
     end
     foreach (sel_ops[i]) begin
@@ -455,7 +452,7 @@ task automatic sel_run_step(input string name);
   foreach (sel_ops[i]) begin
     if (sel_ops[i].focus && !focused) begin
       sel_focus = (sel_on_row.exists(sel_ops[i].row)) ? sel_on_row[sel_ops[i].row] : sel_focus;
-      focused = 1'b1;
+      focused   = 1'b1;
       repeat (SelFeedDepth + 2) @(posedge tb.clk);
     end
     sel_apply(sel_ops[i]);
@@ -497,9 +494,10 @@ function automatic void sel_count_distances();
     for (int d = 0; d < 4; d++) begin
       longint places[2] = '{sel_slots[n].position - 1 - d, sel_slots[n].position + d};
       for (int side = 0; side < 2; side++) begin
-        if (u_flow.out_flow.exists(places[side]) &&
-            sel_route[u_flow.out_flow[places[side]]] >= 0 &&
-            sel_erow[u_flow.out_flow[places[side]]] == row)
+        if (u_flow.out_flow.exists(
+                places[side]
+            ) && sel_route[u_flow.out_flow[places[side]]] >= 0 &&
+                sel_erow[u_flow.out_flow[places[side]]] == row)
           sel_distance[side][d]++;
       end
     end
@@ -518,13 +516,25 @@ function automatic void sel_check_spread();
   end
   foreach (model_packets[m]) begin
     expect_that(u_flow.member_packets.exists(m) && u_flow.member_packets[m] == model_packets[m],
-                $sformatf("%s: %0d packets out, %0d chosen by the model", u_flow.member_name(m),
-                          u_flow.member_packets.exists(m) ? u_flow.member_packets[m] : 0,
-                          model_packets[m]));
+                $sformatf(
+                "%s: %0d packets out, %0d chosen by the model",
+                u_flow.member_name(
+                    m
+                ),
+                u_flow.member_packets.exists(
+                    m
+                ) ? u_flow.member_packets[m] : 0,
+                model_packets[m]
+                ));
   end
   foreach (u_flow.member_packets[m]) begin
-    expect_that(model_packets.exists(m), $sformatf("%s: %0d packets out, none chosen by the model",
-                                                   u_flow.member_name(m), u_flow.member_packets[m]));
+    expect_that(model_packets.exists(m), $sformatf(
+                "%s: %0d packets out, none chosen by the model",
+                u_flow.member_name(
+                    m
+                ),
+                u_flow.member_packets[m]
+                ));
   end
   for (int unsigned h = 0; h < 4; h++) begin
     int unsigned hop = u_selprog.SpreadFirst + h;
@@ -534,8 +544,10 @@ function automatic void sel_check_spread();
       longint seen = u_flow.member_packets.exists(m) ? u_flow.member_packets[m] : 0;
       int flows = 0;
       foreach (sel_now[f]) if (sel_now[f] == m) flows++;
-      line = {line, $sformatf(" %0d (%0d, %0d)", seen, model_packets.exists(m) ? model_packets[m] : 0,
-                              flows)};
+      line = {
+        line,
+        $sformatf(" %0d (%0d, %0d)", seen, model_packets.exists(m) ? model_packets[m] : 0, flows)
+      };
       expect_that(seen > 0 && flows > 0, $sformatf(
                   "next hop %0d: no packet on LAG port %0d", hop, u_selprog.port_of(hop, j)));
     end
@@ -556,8 +568,8 @@ task automatic sel_whole_table();
     int unsigned slot = i % SEL_BUCKETS_PER_ROW;
     int unsigned block = i >> 11;
     next[0][i] = u_selprog.make_bucket(u_selprog.ECMP, members[(slot+block)%5], 1'b0, slot);
-    next[1][i] = u_selprog.make_bucket(u_selprog.ECMP, members[(slot+block+1+slot%3)%5], 1'b1,
-                                       slot);
+    next[1][i] =
+        u_selprog.make_bucket(u_selprog.ECMP, members[(slot+block+1+slot%3)%5], 1'b1, slot);
   end
   sel_plan_rows(u_selprog.ECMP, next, 1'b0, 256);
   sel_run_step("whole table written as one group");
@@ -572,9 +584,7 @@ task automatic sel_whole_table();
   sel_run_step("whole table: hop 15 added");
 endtask
 
-// member failure, double failure, their rewrites, an index reused behind the fence, a
-// member addition with a row written under its flows, a group all down and back, and a LAG
-// port failure, under a header offered every clock
+// the resilience phase, a header offered every clock
 task automatic sel_resilience();
   /*verilator no_inline_task*/
   bit full = u_selprog.full;
@@ -588,7 +598,7 @@ task automatic sel_resilience();
   longint slots;
   logic [CTRL_DATA_BITS-1:0] data;
 
-  sel_no_fence = $test$plusargs("sel_no_fence");
+  sel_no_fence   = $test$plusargs("sel_no_fence");
   sel_way1_first = $test$plusargs("sel_way1_first");
   u_flow.clear();
   sel_make_flows(full);
@@ -625,7 +635,7 @@ task automatic sel_resilience();
       u_flow.count_to = tb.u_sb.pick_to + LatShallow;
       limit = tb.cycle + SelSettleLimit;
       while ((u_flow.unsettled() != 0 || tb.cycle < u_flow.count_to + 2) && tb.cycle < limit)
-        @(posedge tb.clk);
+      @(posedge tb.clk);
       void'(u_flow.step_end(0));
       sel_check_spread();
 
@@ -660,7 +670,7 @@ task automatic sel_resilience();
       sel_run_step("both members return");
 
       for (int unsigned j = 0; j < u_selprog.LagPorts; j++)
-        lag_members.push_back(u_selprog.port_of(u_selprog.SpreadFirst, j));
+      lag_members.push_back(u_selprog.port_of(u_selprog.SpreadFirst, j));
       sel_plan_live(u_selprog.LAG, '{u_selprog.port_of(u_selprog.SpreadFirst, 1)}, 1'b0);
       sel_run_step("LAG port fails");
       sel_plan_rewrite(u_selprog.LAG, 16 * (u_selprog.SpreadFirst + 1), 4, lag_members);
@@ -673,10 +683,10 @@ task automatic sel_resilience();
       tb.u_drv.table_read(u_selprog.EcmpStage, TBL_EXACT, 16'((1 << EXACT_ROW_W) | 2), 10, 1'b0,
                           data);
       tb.u_drv.table_read(u_selprog.LagStage, TBL_EXACT, 16'(2), 10, 1'b0, data);
-      tb.u_drv.table_read(u_selprog.EcmpStage, TBL_COUNTER, 16'(u_selprog.group[u_selprog.GSpread].base + 3),
-                          4, 1'b0, data);
-      tb.u_drv.table_read(u_selprog.EcmpStage, TBL_COUNTER, 16'(u_selprog.EcmpStage * 100), 4, 1'b0,
-                          data);
+      tb.u_drv.table_read(u_selprog.EcmpStage, TBL_COUNTER,
+                          16'(u_selprog.group[u_selprog.GSpread].base + 3), 4, 1'b0, data);
+      tb.u_drv.table_read(u_selprog.EcmpStage, TBL_COUNTER, 16'(u_selprog.EcmpStage * 100), 4,
+                          1'b0, data);
 
       tb.u_drv.wait_cmd_idle();
       repeat (16) @(posedge tb.clk);
@@ -696,12 +706,13 @@ task automatic sel_resilience();
   // liveness as the model holds it after the last write
   for (int t = 0; t < 2; t++) begin
     for (int unsigned n = 0; n < LIVE_WORDS; n++)
-      tb.u_drv.rd_expect(tb.u_drv.stage_addr(u_selprog.stage_of(t), SREG_LIVE + 12'(4 * n)),
-                         u_selprog.live[t][32*n+:32]);
+    tb.u_drv.rd_expect(tb.u_drv.stage_addr(u_selprog.stage_of(t), SREG_LIVE + 12'(4 * n)),
+                       u_selprog.live[t][32*n+:32]);
   end
 
-  $display("test: resilience phase %0d clocks, %0d headers, %0d control slots, %0d clocks not ready",
-           clocks, accepted, slots, tb.u_src.stall_clocks);
+  $display(
+      "test: resilience phase %0d clocks, %0d headers, %0d control slots, %0d clocks not ready",
+      clocks, accepted, slots, tb.u_src.stall_clocks);
   $display("test: %0d row writes, %0d LIVE writes, %0d LIVE writes placed by the scoreboard",
            u_selprog.row_writes, u_selprog.live_writes, tb.u_sb.live_writes);
   foreach (sel_steps[i]) begin
@@ -713,11 +724,12 @@ task automatic sel_resilience();
     $display("test: monitor %s: %0d packets, %0d by a backup", u_flow.steps[i].name,
              u_flow.steps[i].packets, u_flow.steps[i].backups);
   end
-  $display("test: row written under its flows, packets on the row by distance ahead %0d %0d %0d %0d, behind %0d %0d %0d %0d",
-           sel_distance[0][0], sel_distance[0][1], sel_distance[0][2], sel_distance[0][3],
-           sel_distance[1][0], sel_distance[1][1], sel_distance[1][2], sel_distance[1][3]);
-  $display("test: flow monitor %0d packets of the flows, %0d others, %0d errors", u_flow.observed,
-           u_flow.foreign, u_flow.errors);
+  $display(
+      "test: row written under its flows, packets on the row by distance ahead %0d %0d %0d %0d, behind %0d %0d %0d %0d",
+      sel_distance[0][0], sel_distance[0][1], sel_distance[0][2], sel_distance[0][3],
+      sel_distance[1][0], sel_distance[1][1], sel_distance[1][2], sel_distance[1][3]);
+  $display("test: flow monitor %0d packets of the flows, %0d others, %0d errors",
+           u_flow.observed, u_flow.foreign, u_flow.errors);
 
   expect_that(tb.u_src.busy_clocks == clocks, $sformatf(
               "a header waited in %0d of %0d clocks", tb.u_src.busy_clocks, clocks));
@@ -731,8 +743,10 @@ task automatic sel_resilience();
   for (int side = 0; side < 2; side++) begin
     for (int d = 0; d < 4; d++) begin
       expect_that(sel_distance[side][d] > 0, $sformatf(
-                  "no packet on a written row at distance %0d %s its write", d,
-                  side ? "behind" : "ahead of"));
+                  "no packet on a written row at distance %0d %s its write",
+                  d,
+                  side ? "behind" : "ahead of"
+                  ));
     end
   end
   expect_that(sel_plan_errors == 0, "the test's own procedure breaks its rules");
@@ -740,7 +754,7 @@ task automatic sel_resilience();
               "flow monitor errors");
   foreach (sel_steps[i]) begin
     if (sel_steps[i].name == "hop 1 fails" || sel_steps[i].name == "hop 14 added")
-      expect_that(sel_steps[i].expected > 0, $sformatf("no flow moves in step %s",
-                                                       sel_steps[i].name));
+      expect_that(sel_steps[i].expected > 0, $sformatf(
+                  "no flow moves in step %s", sel_steps[i].name));
   end
 endtask
