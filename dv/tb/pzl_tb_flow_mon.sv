@@ -203,28 +203,22 @@ module pzl_tb_flow_mon
     int                 seen;
     int                 f;
     bit                 strict;
+    bit          [31:0] src;
+    bit          [31:0] dst;
+    bit          [15:0] sport;
+    bit          [15:0] dport;
+    bit                 plain;
+    bit                 hop_known;
+    bit                 port_known;
     m = tm_meta_t'(meta);
     // plain IPv4 UDP as the L2/L3 deparser emits it
-    id = flow_id(
-        32'(get_field(
-            hdr, 26, 4
-        )),
-        32'(get_field(
-            hdr, 30, 4
-        )),
-        16'(get_field(
-            hdr, 34, 2
-        )),
-        16'(get_field(
-            hdr, 36, 2))
-    );
-    if (get_field(
-            hdr, 12, 2
-        ) != 16'h0800 || get_field(
-            hdr, 23, 1
-        ) != 8'd17 || !flow_of.exists(
-            id
-        )) begin
+    src = 32'(get_field(hdr, 26, 4));
+    dst = 32'(get_field(hdr, 30, 4));
+    sport = 16'(get_field(hdr, 34, 2));
+    dport = 16'(get_field(hdr, 36, 2));
+    plain = get_field(hdr, 12, 2) == 16'h0800 && get_field(hdr, 23, 1) == 8'd17;
+    id = flow_id(src, dst, sport, dport);
+    if (!plain || !flow_of.exists(id)) begin
       foreign++;
       return;
     end
@@ -232,11 +226,11 @@ module pzl_tb_flow_mon
     observed++;
     step_packets++;
     if (tracking) out_flow[outputs] = f;
-    if (!decode_word(
-            m.user[HOP_USER], TAG_HOP, TAG_HOP_BACKUP, HOP_MISS_WORD, hop, hop_backup
-        ) || !decode_word(
-            m.user[PORT_USER], TAG_PORT, TAG_PORT_BACKUP, PORT_MISS_WORD, port, port_backup
-        )) begin
+    hop_known =
+        decode_word(m.user[HOP_USER], TAG_HOP, TAG_HOP_BACKUP, HOP_MISS_WORD, hop, hop_backup);
+    port_known = decode_word(m.user[PORT_USER], TAG_PORT, TAG_PORT_BACKUP, PORT_MISS_WORD, port,
+                             port_backup);
+    if (!hop_known || !port_known) begin
       fail($sformatf(
            "flow %0d: next hop word %08h, port word %08h name no member",
            f,

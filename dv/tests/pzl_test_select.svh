@@ -77,8 +77,8 @@ always @(posedge tb.clk) begin
   end else if (tb.u_sb.i_parser_in.slot.kind == SLOT_PKT) begin
     sel_packets_in++;
   end else if (tb.u_sb.i_parser_in.slot.kind == SLOT_CTRL && sel_watch &&
-             tb.u_sb.i_parser_in.slot.ctrl.op == OP_WRITE &&
-             tb.u_sb.i_parser_in.slot.ctrl.tbl == TBL_EXACT) begin
+         tb.u_sb.i_parser_in.slot.ctrl.op == OP_WRITE &&
+         tb.u_sb.i_parser_in.slot.ctrl.tbl == TBL_EXACT) begin
     sel_slots.push_back('{sel_packets_in, tb.u_sb.i_parser_in.slot.ctrl.stage,
                         tb.u_sb.i_parser_in.slot.ctrl.addr});
   end
@@ -273,15 +273,14 @@ function automatic void sel_plan_rows(int unsigned t, ref sel_bucket_t next[2][i
   bit seen[int unsigned];
   for (int unsigned w = 0; w < 2; w++) begin
     int unsigned i;
-    if (next[w].first(i)) begin
-      do begin
-        if (!seen.exists(i >> SEL_SLOT_W)) begin
-          seen[i>>SEL_SLOT_W] = 1'b1;
-          rows.push_back(i >> SEL_SLOT_W);
-        end
-      end while (next[w].next(
-          i
-      ));
+    bit more;
+    more = next[w].first(i);
+    while (more) begin
+      if (!seen.exists(i >> SEL_SLOT_W)) begin
+        seen[i>>SEL_SLOT_W] = 1'b1;
+        rows.push_back(i >> SEL_SLOT_W);
+      end
+      more = next[w].next(i);
     end
   end
   rows.sort();
@@ -389,11 +388,12 @@ function automatic void sel_plan_add(int unsigned t, int unsigned base, int unsi
   if (focus_row) begin
     int best = -1;
     foreach (sel_ops[i]) begin
-      if (sel_ops[i].kind == SEL_OP_ROW && sel_ops[i].t == u_selprog.ECMP && sel_on_row.exists(
-              sel_ops[i].row
-          ) && (best < 0 ||
-                sel_on_row[sel_ops[i].row].size() > sel_on_row[sel_ops[best].row].size()))
-        best = i;
+      bit candidate;
+      candidate = sel_ops[i].kind == SEL_OP_ROW && sel_ops[i].t == u_selprog.ECMP;
+      candidate = candidate && sel_on_row.exists(sel_ops[i].row);
+      if (candidate && best >= 0)
+        candidate = sel_on_row[sel_ops[i].row].size() > sel_on_row[sel_ops[best].row].size();
+      if (candidate) best = i;
     end
     foreach (sel_ops[i]) begin
       if (best >= 0 && sel_ops[i].kind == SEL_OP_ROW && sel_ops[i].row == sel_ops[best].row)
@@ -494,11 +494,8 @@ function automatic void sel_count_distances();
     for (int d = 0; d < 4; d++) begin
       longint places[2] = '{sel_slots[n].position - 1 - d, sel_slots[n].position + d};
       for (int side = 0; side < 2; side++) begin
-        if (u_flow.out_flow.exists(
-                places[side]
-            ) && sel_route[u_flow.out_flow[places[side]]] >= 0 &&
-                sel_erow[u_flow.out_flow[places[side]]] == row)
-          sel_distance[side][d]++;
+        int f = u_flow.out_flow.exists(places[side]) ? u_flow.out_flow[places[side]] : -1;
+        if (f >= 0 && sel_route[f] >= 0 && sel_erow[f] == row) sel_distance[side][d]++;
       end
     end
   end
@@ -515,26 +512,15 @@ function automatic void sel_check_spread();
     model_packets[u_flow.member(hop, port)] = tb.u_sb.pick_count[key];
   end
   foreach (model_packets[m]) begin
-    expect_that(u_flow.member_packets.exists(m) && u_flow.member_packets[m] == model_packets[m],
-                $sformatf(
-                "%s: %0d packets out, %0d chosen by the model",
-                u_flow.member_name(
-                    m
-                ),
-                u_flow.member_packets.exists(
-                    m
-                ) ? u_flow.member_packets[m] : 0,
-                model_packets[m]
-                ));
+    longint seen = u_flow.member_packets.exists(m) ? u_flow.member_packets[m] : 0;
+    string  name = u_flow.member_name(m);
+    expect_that(seen == model_packets[m], $sformatf(
+                "%s: %0d packets out, %0d chosen by the model", name, seen, model_packets[m]));
   end
   foreach (u_flow.member_packets[m]) begin
+    string name = u_flow.member_name(m);
     expect_that(model_packets.exists(m), $sformatf(
-                "%s: %0d packets out, none chosen by the model",
-                u_flow.member_name(
-                    m
-                ),
-                u_flow.member_packets[m]
-                ));
+                "%s: %0d packets out, none chosen by the model", name, u_flow.member_packets[m]));
   end
   for (int unsigned h = 0; h < 4; h++) begin
     int unsigned hop = u_selprog.SpreadFirst + h;
