@@ -986,57 +986,48 @@ that the monitor fails such a run.
 
 The selectors and the resilience phase add 11,816 clocks to ``top_l2l3_ci``
 (7,680 of them in the phase). The table gives runs of ``make run-one`` and of
-``make vl-test VL_TESTS=top_l2l3_ci`` on the eight-core machine shared with
-other work, before the change (at the commit it started from) and after it.
-Processor time in the simulator varied by half between runs of one build
-under different loads, so each row names the run.
+``make vl-test VL_TESTS=top_l2l3_ci`` on the eight-core machine while it was
+shared with other work (load 7 to 23), each pair a run before the change (at
+the commit it started from) and one after it, close together in time. The
+same build took from 116 s to 194 s of processor time under different loads,
+so only the pairs compare, and the change adds about 80 s of processor time
+to each run in the simulator and about 50 s in Verilator. The peak memory
+reached 3.21 GB in one earlier run under memory pressure.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 12 12 12 14 12 12
+   :widths: 30 14 14 14 14 14
 
-   * - Test and run
-     - Clocks
-     - Wall time
-     - Processor time
-     - Peak memory
+   * - Run
      - Clocks before
+     - Clocks after
      - Processor time before
+     - Processor time after
+     - Peak memory after
    * - ``top_l2l3_ci``, the simulator, first pair
-     - 24,637
-     - 185 s
-     - 313 s
-     - 3.37 GB
      - 12,821
-     - 191 s
-   * - ``top_l2l3_ci``, the simulator, second pair
      - 24,637
-     - 179 s
-     - 192 s
-     - 1.79 GB
-     - 12,821
      - 116 s
-   * - ``top_l2l3_ci``, Verilator (run only)
+     - 192 s
+     - 1.71 GB
+   * - ``top_l2l3_ci``, the simulator, second pair
+     - 12,821
+     - 24,637
+     - 194 s
+     - 278 s
+     - 1.64 GB
+   * - ``top_l2l3_ci``, Verilator, run only
+     - 12,769
      - 24,616
-     - 182 s
+     - 119 s
      - 165 s
      - 0.06 GB
-     - 12,769
-     - 119 s
-   * - ``top_l2l3_ci_sva``, the simulator
-     - 24,637
-     - 247 s
-     - 298 s
-     - 2.61 GB
-     -
-     -
-   * - ``top_l2l3``, the simulator
-     - 106,365
-     - 471 s
-     - 591 s
-     - 4.54 GB
-     - 14,954
-     -
+
+``top_l2l3_ci_sva`` ran 24,637 clocks in 298 s of processor time and 2.49 GB.
+The full form ran 106,365 clocks (``top_l2l3``, 591 s, 4.33 GB) and 106,334
+clocks (``top_l2l3_s2``, 547 s, 2.11 GB), of which 84,475 are the resilience
+phase with 12,544 control slots. Its checker-bound copies ``top_l2l3_sva`` and
+``top_l2l3_s2_sva`` were not run after the change.
 
 Test lists
 ==========
