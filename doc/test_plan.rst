@@ -988,10 +988,11 @@ The selectors and the resilience phase add 11,816 clocks to ``top_l2l3_ci``
 (7,680 of them in the phase). The table gives runs of ``make run-one`` and of
 ``make vl-test VL_TESTS=top_l2l3_ci`` on the eight-core machine while it was
 shared with other work (load 7 to 23), each pair a run before the change (at
-the commit it started from) and one after it, close together in time. The
+the commit it started from) and one after it, back to back unless noted. The
 same build took from 116 s to 194 s of processor time under different loads,
-so only the pairs compare, and the change adds about 80 s of processor time
-to each run in the simulator and about 50 s in Verilator. The peak memory
+so only the pairs compare. The change added 76 s and 84 s of processor time
+to a run in the simulator, and 46 s and 140 s in Verilator, the second
+Verilator pair at the highest load. The peak memory
 reached 3.21 GB in one earlier run under memory pressure.
 
 .. list-table::
@@ -1016,12 +1017,19 @@ reached 3.21 GB in one earlier run under memory pressure.
      - 194 s
      - 278 s
      - 1.64 GB
-   * - ``top_l2l3_ci``, Verilator, run only
+   * - ``top_l2l3_ci``, Verilator, run only, first pair (runs two hours
+       apart)
      - 12,769
      - 24,616
      - 119 s
      - 165 s
-     - 0.06 GB
+     - 0.05 GB
+   * - ``top_l2l3_ci``, Verilator, run only, second pair
+     - 12,769
+     - 24,616
+     - 138 s
+     - 278 s
+     - 0.05 GB
 
 ``top_l2l3_ci_sva`` ran 24,637 clocks in 298 s of processor time and 2.49 GB.
 The full form ran 106,365 clocks (``top_l2l3``, 591 s, 4.33 GB) and 106,334
