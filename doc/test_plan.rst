@@ -907,8 +907,8 @@ write (each flow only on its member before or after the step, and never back
 to the old one), and once the last write has taken effect waits until every
 flow has been seen again.
 
-The flow monitor (``dv/tb/pzl_tb_flow_mon.sv``) has code of its own and no
-part of the reference model. It reads each packet's flow from the emitted
+The flow monitor (``dv/tb/pzl_tb_flow_mon.sv``) shares no code with the
+reference model. It reads each packet's flow from the emitted
 header and its member from the two tags in the metadata user words. Between
 steps a flow must stay on its member. During a step a flow may only go from
 its member before the step to its member after it, and the monitor fails a
@@ -919,8 +919,9 @@ step every flow must have been seen after the step, and the number of flows
 that moved must equal the number whose member the test's tables changed.
 Every packet is also compared with the reference model by the scoreboard.
 
-A packet reads ``LIVE`` up to a latency after it reached the parser, so the
-scoreboard keeps the model deferred through the phase: each slot waits in
+A packet reads ``LIVE`` long after it has reached the parser (up to 123
+clocks after its acceptance, in stage 11), so the scoreboard keeps the model
+deferred through the phase: each slot waits in
 stream order, and a packet reaches the model once every LIVE write that it can
 read has answered, 127 clocks after its acceptance with the program's
 latency of 136. The model places each LIVE write by the clock of its response
@@ -1010,8 +1011,9 @@ traffic. No flip is issued meanwhile.
      - 4,045
      - 55
 
-A fence is a read command followed by a wait for ``CMD_STATUS.busy`` to
-clear. The index reuse comes right behind the last row write that removed
+The counts are those of the simulator. Verilator draws other flows and moves
+17, 0, 31, 0, 15, 16, 16, 17 and 0 flows in the CI form. A fence is a read
+command followed by a wait for ``CMD_STATUS.busy`` to clear. The index reuse comes right behind the last row write that removed
 the old member, and the feeder offers the flows of that row around it, so a
 bit set without the fence would send them to the dead member. In the
 addition step the feeder offers only the flows of one row while its way-0
@@ -1038,57 +1040,56 @@ that the monitor fails such a run.
 
 The selectors and the resilience phase add 11,816 clocks to ``top_l2l3_ci``
 (7,680 of them in the phase). The table gives runs of ``make run-one`` and of
-``make vl-test VL_TESTS=top_l2l3_ci`` on the eight-core machine shared with
-other work, before the change (at the commit it started from) and after it.
-Processor time in the simulator varied by half between runs of one build
-under different loads, so each row names the run.
+``make vl-test VL_TESTS=top_l2l3_ci`` on the eight-core machine while it was
+shared with other work (load 7 to 23), each pair a run before the change (at
+the commit it started from) and one after it, back to back unless noted. The
+same build took from 116 s to 194 s of processor time under different loads,
+so only the pairs compare. The change added 76 s and 84 s of processor time
+to a run in the simulator, and 46 s and 140 s in Verilator, the second
+Verilator pair at the highest load. The peak memory
+reached 3.21 GB in one earlier run under memory pressure.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 12 12 12 14 12 12
+   :widths: 30 14 14 14 14 14
 
-   * - Test and run
-     - Clocks
-     - Wall time
-     - Processor time
-     - Peak memory
+   * - Run
      - Clocks before
+     - Clocks after
      - Processor time before
+     - Processor time after
+     - Peak memory after
    * - ``top_l2l3_ci``, the simulator, first pair
-     - 24,637
-     - 185 s
-     - 313 s
-     - 3.37 GB
      - 12,821
-     - 191 s
-   * - ``top_l2l3_ci``, the simulator, second pair
      - 24,637
-     - 179 s
-     - 192 s
-     - 1.79 GB
-     - 12,821
      - 116 s
-   * - ``top_l2l3_ci``, Verilator (run only)
-     - 24,616
-     - 182 s
-     - 165 s
-     - 0.06 GB
-     - 12,769
-     - 119 s
-   * - ``top_l2l3_ci_sva``, the simulator
+     - 192 s
+     - 1.71 GB
+   * - ``top_l2l3_ci``, the simulator, second pair
+     - 12,821
      - 24,637
-     - 247 s
-     - 298 s
-     - 2.61 GB
-     -
-     -
-   * - ``top_l2l3``, the simulator
-     - 106,365
-     - 471 s
-     - 591 s
-     - 4.54 GB
-     - 14,954
-     -
+     - 194 s
+     - 278 s
+     - 1.64 GB
+   * - ``top_l2l3_ci``, Verilator, run only, first pair (runs two hours
+       apart)
+     - 12,769
+     - 24,616
+     - 119 s
+     - 165 s
+     - 0.05 GB
+   * - ``top_l2l3_ci``, Verilator, run only, second pair
+     - 12,769
+     - 24,616
+     - 138 s
+     - 278 s
+     - 0.05 GB
+
+``top_l2l3_ci_sva`` ran 24,637 clocks in 298 s of processor time and 2.49 GB.
+The full form ran 106,365 clocks (``top_l2l3``, 591 s, 4.33 GB) and 106,334
+clocks (``top_l2l3_s2``, 547 s, 2.11 GB), of which 84,475 are the resilience
+phase with 12,544 control slots. Its checker-bound copies ``top_l2l3_sva`` and
+``top_l2l3_s2_sva`` were not run after the change.
 
 Test lists
 ==========
