@@ -362,11 +362,11 @@ module pzl_test_prog_select
     int unsigned sel[$];
     sel = tb.u_test.u_mprog.bytes_of_list(
         '{
-            tb.u_test.u_prog.CSrcIp,
-            tb.u_test.u_prog.CDstIp,
-            tb.u_test.u_prog.CSport,
-            tb.u_test.u_prog.CDport,
-            tb.u_test.u_prog.CProto
+            tb.u_test.u_prog.TEST_C_SRC_IP,
+            tb.u_test.u_prog.TEST_C_DST_IP,
+            tb.u_test.u_prog.TEST_C_SPORT,
+            tb.u_test.u_prog.TEST_C_DPORT,
+            tb.u_test.u_prog.TEST_C_PROTO
         }
     );
 

@@ -473,7 +473,7 @@ task automatic sel_run_step(input string name);
 
   // outputs of headers accepted after the last write took effect
   tb.u_drv.wait_cmd_idle();
-  u_flow.step_close(tb.cycle + LatShallow + 2);
+  u_flow.step_close(tb.cycle + LATENCY_SHALLOW + 2);
   limit = tb.cycle + SEL_SETTLE_LIMIT;
   while (u_flow.unsettled() != 0 && tb.cycle < limit) @(posedge tb.clk);
   log.name = name;
@@ -605,7 +605,7 @@ task automatic sel_resilience();
     sel_feed();
     begin
       longint limit;
-      repeat (LatShallow + 20) @(posedge tb.clk);
+      repeat (LATENCY_SHALLOW + 20) @(posedge tb.clk);
       @(negedge tb.clk);
       tb.u_src.clear_stats();
       tb.u_src.count_stalls = 1'b1;
@@ -617,8 +617,8 @@ task automatic sel_resilience();
       // three rounds of the flows
       tb.u_sb.pick_from = first_cycle;
       tb.u_sb.pick_to = first_cycle + 3 * sel_desc.size();
-      u_flow.count_from = tb.u_sb.pick_from + LatShallow;
-      u_flow.count_to = tb.u_sb.pick_to + LatShallow;
+      u_flow.count_from = tb.u_sb.pick_from + LATENCY_SHALLOW;
+      u_flow.count_to = tb.u_sb.pick_to + LATENCY_SHALLOW;
       limit = tb.cycle + SEL_SETTLE_LIMIT;
       while ((u_flow.unsettled() != 0 || tb.cycle < u_flow.count_to + 2) && tb.cycle < limit)
       @(posedge tb.clk);
