@@ -13,9 +13,15 @@ TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 SIM_THREADS ?= 1
 # SIM_FIRST_ERROR=1 ends a run at its first error, which is all a mutant run needs
 SIM_FIRST_ERROR ?= 0
+# The simulator compiles the design again at higher levels on a thread of its own while a
+# run goes on. A mutant run mostly ends soon after initialization, before the faster code
+# pays off, so it builds its code on the simulation thread alone: a top-level mutant run
+# killed at the same error took 126 s of processor time against 163 s, at half the peak
+# memory. A long test took a third more processor time that way, so the tests keep it.
+SIM_BUILD_THREADS ?= $(if $(filter 1,$(SIM_FIRST_ERROR)),0,$(SIM_THREADS))
 # The cover points are counted in the Verilator coverage run; in these runs they cost
 # about 15 % of a top-level test's processor time, so they are dropped (--no-cover).
-SIM_RUN = $(SIM_TOOL) sim --timescale 1ns/1ps --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
+SIM_RUN = $(SIM_TOOL) sim --timescale 1ns/1ps --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS) \
   --no-cover $(if $(filter 1,$(SIM_THREADS)),--repeat) $(if $(filter 1,$(SIM_FIRST_ERROR)),--stop-after-errors 1) \
   -f $(1) --top $(2) --seed $(3) $(4)
 
