@@ -25,6 +25,42 @@ SYNTH_UNITS := pzl_stage pzl_parser_engine pzl_parser_config
 include tools/tools.mk
 include dv/tests.mk
 
+# job slots of the test targets
+# Make runs as many jobs as the cores this process may use, and dv/pool.py starts each
+# job only when the memory it is expected to need fits beside that of the running jobs,
+# within the memory free when make started. Targets given together share one pool, the
+# costliest jobs first, and each prints its time when its last job ends.
+POOL_GOALS := lint elab test regress coverage vl-test vl-build formal mutants
+CI_GOALS := lint elab test coverage formal mutants
+POOL_GIVEN := $(filter $(CI_GOALS),$(MAKECMDGOALS))
+POOL_RESERVE_KB ?= 1000000
+export POOL_DIR := $(abspath $(BUILD))/pool
+export POOL_MEM_KB := $(shell awk -v reserve=$(POOL_RESERVE_KB) '/^MemAvailable/ { print $$2 - reserve }' /proc/meminfo)
+POOL_RUN = python3 dv/pool.py run
+POOL_DONE = python3 dv/pool.py done
+ifneq ($(filter $(POOL_GOALS),$(MAKECMDGOALS)),)
+  ifeq ($(filter -j%,$(MAKEFLAGS)),)
+    MAKEFLAGS += -j$(NPROC)
+  endif
+  MAKEFLAGS += -k
+endif
+# every target given starts with the jobs of all of them in one order
+ifneq ($(word 2,$(POOL_GIVEN)),)
+$(POOL_GIVEN): pool-order
+endif
+pool_sorted = $(shell echo '$(strip $(1))' | python3 dv/pool.py order)
+# the spans and results of the targets given are those of this run
+ifeq ($(MAKELEVEL),0)
+  $(foreach goal,$(filter $(POOL_GOALS),$(MAKECMDGOALS)),$(shell rm -f $(POOL_DIR)/spans/$(goal) $(POOL_DIR)/$(goal).status))
+endif
+
+# processor seconds and peak kB of each test's last run
+$(foreach entry,$(shell awk '!/^\#/ && NF >= 3 { print $$1 "=" $$2 "=" $$3 }' dv/test_cost.txt),$(eval \
+  TEST_CPU.$(word 1,$(subst =, ,$(entry))) := $(word 2,$(subst =, ,$(entry))))$(eval \
+  TEST_KB.$(word 1,$(subst =, ,$(entry))) := $(word 3,$(subst =, ,$(entry)))))
+test_cpu = $(or $(TEST_CPU.$(1)),1000000)
+test_kb = $(or $(TEST_KB.$(1):%=$$((%*6/5))),$(TEST_MEM_KB))
+
 TESTS := $(sort $(patsubst TEST.%,%,$(filter TEST.%,$(.VARIABLES))))
 test_files = $(word 1,$(TEST.$(1)))
 test_top = $(word 2,$(TEST.$(1)))
@@ -63,64 +99,64 @@ help:
 	@echo "make mutants    mutation run over the mutant table in dv/mutants"
 	@echo "make clean      remove $(BUILD)/"
 
+# memory of one lint job and one elaboration job; a failed job fails its target
+LINT_KB ?= 2500000
+ELAB_KB ?= 1000000
+
+lint: $(LINT_JOBS)
 lint:
-	@$(MAKE) --no-print-directory -j$(NPROC) $(LINT_JOBS)
+	@$(POOL_DONE) lint 0
 
 define lint_rules
 lint-verilator-sim-$(1):
-	$$(call VERILATOR_LINT,$(1)) -f $$(call top_f,$(1))
+	$$(POOL_RUN) lint $$@ $$(LINT_KB) -- $$(call VERILATOR_LINT,$(1)) -f $$(call top_f,$(1))
 
 lint-verilator-macro-$(1):
-	$$(call VERILATOR_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
+	$$(POOL_RUN) lint $$@ $$(LINT_KB) -- $$(call VERILATOR_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
 
 lint-slang-sim-$(1):
-	$$(call SLANG_LINT,$(1)) -f $$(call top_f,$(1))
+	$$(POOL_RUN) lint $$@ $$(LINT_KB) -- $$(call SLANG_LINT,$(1)) -f $$(call top_f,$(1))
 
 lint-slang-macro-$(1):
-	$$(call SLANG_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
+	$$(POOL_RUN) lint $$@ $$(LINT_KB) -- $$(call SLANG_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
 
 elab-$(1):
 	@mkdir -p $$(BUILD)/elab
-	$$(call ELAB_RUN,$(1),$$(call top_f,$(1))) 2>&1 | tee $$(BUILD)/elab/$(1).log
+	$$(POOL_RUN) elab $$@ $$(ELAB_KB) -- $$(call ELAB_RUN,$(1),$$(call top_f,$(1))) 2>&1 | tee $$(BUILD)/elab/$(1).log
 endef
 
 $(foreach top,$(TOPS),$(eval $(call lint_rules,$(top))))
 
 elab: $(ELAB_JOBS)
+elab:
+	@$(POOL_DONE) elab 0
 
 # tests
 
-# Every test is one simulator thread, and they share one pool of jobs, the longest
-# first. There are as many jobs as cores, fewer where the free memory cannot hold the
-# largest runs side by side. Processor time and peak memory of each test come from
-# dv/test_cost.txt, TEST_MEM_KB for a test not listed there. TEST_JOBS sets the count.
+# Every test is one simulator thread. The tests start the costliest first, and each
+# waits until its peak memory of dv/test_cost.txt and a fifth more fits (TEST_MEM_KB
+# for a test not listed there).
 TEST_MEM_KB ?= 2500000
-test_order = $(shell printf '%s\n' $(1) | awk -v cores=$(NPROC) -v unknown_kb=$(TEST_MEM_KB) \
-  -f dv/test_order.awk /proc/meminfo dv/test_cost.txt -)
 
 REGRESS_TESTS := $(TESTS)
 ifneq ($(filter-out $(TESTS),$(CI_TESTS)),)
   $(error CI_TESTS names tests that dv/tests.mk does not define: $(filter-out $(TESTS),$(CI_TESTS)))
 endif
 
-# jobs of the mutant runner
-TOP_JOBS ?= $(firstword $(call test_order,$(filter top_%,$(TESTS))))
+# the result files of a list of tests, the costliest first
+test_jobs = $(call pool_sorted,$(foreach t,$(1),$(2)/$(t).rc=$(call test_cpu,$(t))))
+TEST_JOBS_CI = $(call test_jobs,$(CI_TESTS),$(BUILD)/test)
 
-# list, result folder
-define run_tests
-	@rm -rf $(2)
-	@set -- $(call test_order,$(1)); jobs=$(or $(TEST_JOBS),$$1); shift; \
-	  echo "$(words $(1)) tests, $$jobs at a time ($(NPROC) cores," \
-	  "$$(awk '/^MemAvailable/ { printf "%.1f", $$2 / 1048576 }' /proc/meminfo) GB free)"; \
-	  $(MAKE) --no-print-directory -j$$jobs $$(printf '$(2)/%s.rc ' "$$@")
-	@dv/test_summary.sh $(2) dv/known_failing.txt $(1)
-endef
+# the job lists are worked out only for the targets that make builds
+.SECONDEXPANSION:
 
+test: $$(TEST_JOBS_CI)
 test:
-	$(call run_tests,$(CI_TESTS),$(BUILD)/test)
+	@dv/test_summary.sh $(BUILD)/test dv/known_failing.txt $(CI_TESTS); rc=$$?; $(POOL_DONE) test $$rc; exit $$rc
 
+regress: $$(call test_jobs,$$(REGRESS_TESTS),$$(BUILD)/regress)
 regress:
-	$(call run_tests,$(REGRESS_TESTS),$(BUILD)/regress)
+	@dv/test_summary.sh $(BUILD)/regress dv/known_failing.txt $(REGRESS_TESTS); rc=$$?; $(POOL_DONE) regress $$rc; exit $$rc
 
 # dv/test_cost.txt from the costs of the last runs, make regress then make test
 test-cost:
@@ -130,7 +166,6 @@ test-cost:
 	mv $(BUILD)/test_cost.txt dv/test_cost.txt
 
 run-one:
-	@rm -f $(BUILD)/test/$(T).rc $(BUILD)/test/$(T).log
 	@$(MAKE) --no-print-directory $(BUILD)/test/$(T).rc
 	@dv/test_summary.sh $(BUILD)/test dv/known_failing.txt $(T)
 
@@ -139,16 +174,20 @@ run-one:
 $(BUILD)/regress/%.rc: TEST_TIMEOUT = $(REGRESS_TIMEOUT)
 
 define test_rule
-$(1)/%.rc:
+$(1)/%.rc: FORCE
 	@mkdir -p $$(@D)
-	@echo "run $$*"
-	@rc=0; $$(TIMER) -f '%e %U %S %M' -o $(1)/$$*.time timeout $$(TEST_TIMEOUT) \
+	@rm -f $$@ $(1)/$$*.log $(1)/$$*.time
+	@echo "$(2): run $$*"
+	@rc=0; $$(POOL_RUN) $(2) $$* $$(call test_kb,$$*) -- $$(TIMER) -f '%e %U %S %M' -o $(1)/$$*.time timeout $$(TEST_TIMEOUT) \
 	  $$(call SIM_RUN,$$(call test_files,$$*),$$(call test_top,$$*),$$(call test_seed,$$*),$$(call test_extra,$$*)) \
 	  > $(1)/$$*.log 2>&1 || rc=$$$$?; echo $$$$rc > $$@
 endef
 
-$(eval $(call test_rule,$(BUILD)/test))
-$(eval $(call test_rule,$(BUILD)/regress))
+$(eval $(call test_rule,$(BUILD)/test,test))
+$(eval $(call test_rule,$(BUILD)/regress,regress))
+
+.PHONY: FORCE
+FORCE:
 
 # the same tests in Verilator, and line and branch coverage
 
@@ -391,16 +430,44 @@ gate-top: $(GATE_NETLIST_MADE_BY)
 FORMAL_JOBS := $(wildcard formal/*.sby)
 FORMAL_JOB_MEM_MB ?= 1000
 
+formal: formal-jobs
 formal:
-	@test -n "$(FORMAL_JOBS)" || { echo "formal: no SymbiYosys jobs in formal/"; exit 1; }
-	@rm -rf $(BUILD)/formal
-	python3 formal/run.py --out $(BUILD)/formal --job-mem-mb $(FORMAL_JOB_MEM_MB) \
-	  --known dv/known_failing.txt $(FORMAL_JOBS)
+	@rc=$$(cat $(BUILD)/formal.rc); $(POOL_DONE) formal $$rc; exit $$rc
+
+formal-jobs:
+	@rm -rf $(BUILD)/formal $(BUILD)/formal.rc
+	@rc=0; test -n "$(FORMAL_JOBS)" || { echo "formal: no SymbiYosys jobs in formal/"; rc=1; }; \
+	  [[ $$rc -ne 0 ]] || $(POOL_RUN) formal jobs 0 --share -- python3 formal/run.py --out $(BUILD)/formal \
+	  --job-mem-mb $(FORMAL_JOB_MEM_MB) --known dv/known_failing.txt $(FORMAL_JOBS) || rc=$$?; \
+	  echo $$rc > $(BUILD)/formal.rc
 
 # rows side by side as the cores and the free memory allow, each at one simulator thread
+mutants: mutant-rows
 mutants:
-	@test -f dv/mutants/run.py || { echo "mutants: no mutant runner (dv/mutants/run.py)"; exit 1; }
-	python3 dv/mutants/run.py --build $(BUILD)
+	@rc=$$(cat $(BUILD)/mutants.rc); $(POOL_DONE) mutants $$rc; exit $$rc
+
+mutant-rows:
+	@rm -f $(BUILD)/mutants.rc
+	@rc=0; test -f dv/mutants/run.py || { echo "mutants: no mutant runner (dv/mutants/run.py)"; rc=1; }; \
+	  [[ $$rc -ne 0 ]] || $(POOL_RUN) mutants rows 0 --share -- python3 dv/mutants/run.py --build $(BUILD) || rc=$$?; \
+	  echo $$rc > $(BUILD)/mutants.rc
+
+# The jobs of every target given, the costliest first by processor seconds. The lint jobs
+# and the runners of the formal jobs and the mutant rows are put at the seconds of their
+# longest part.
+POOL_JOBS.lint = $(LINT_JOBS:%=%=100)
+POOL_JOBS.elab = $(ELAB_JOBS:%=%=10)
+POOL_JOBS.test = $(foreach t,$(CI_TESTS),$(BUILD)/test/$(t).rc=$(call test_cpu,$(t)))
+POOL_JOBS.coverage = $(foreach b,$(vl_needed),$(COV_DIR)/bin/$(b)/sim=$(call vl_build_cost,$(b))) \
+  $(foreach t,$(VL_TESTS),$(COV_DIR)/test/$(t).rc=$(call vl_cpu,$(t)))
+POOL_JOBS.formal = formal-jobs=$(FORMAL_PRIORITY)
+POOL_JOBS.mutants = mutant-rows=$(MUTANT_PRIORITY)
+FORMAL_PRIORITY ?= 200
+MUTANT_PRIORITY ?= 300
+
+.PHONY: pool-order formal-jobs mutant-rows
+pool-order: $$(call pool_sorted,$$(foreach goal,$$(POOL_GIVEN),$$(POOL_JOBS.$$(goal))))
+	@:
 
 
 clean:

@@ -6,16 +6,11 @@ VL_DIR := $(BUILD)/vl
 COV_DIR := $(BUILD)/cov
 VL_TEST_TIMEOUT ?= 1800
 
-# Builds and runs share the job slots of one make. The slots are counted as in make test
-# (dv/test_order.awk): the cores this process may use, fewer where the memory free at the
-# start cannot hold VL_JOB_KB for each. A compiler of the top-level build took up to
-# 1.1 GB, and the build as a whole peaked at 1.8 GB in one process. The tests are handed to
-# make longest first, by the processor time of each in dv/vl_test_cost.txt, though make
-# starts the builds they wait on first. VL_JOBS sets the count.
+# Builds and runs share the job slots of make and the memory of the job pool
+# (dv/pool.py). A compiler of the top-level build took up to 1.1 GB, and the build as a
+# whole peaked at 1.8 GB in one process.
 VL_JOB_KB ?= 1200000
 VL_COST := dv/vl_test_cost.txt
-vl_order = $(shell printf '%s\n' $(1) | awk -v cores=$(NPROC) -v unknown_kb=$(VL_JOB_KB) \
-  -f dv/test_order.awk /proc/meminfo $(2) -)
 
 # Every C++ file costs the compiler about half a second before its first line (the
 # precompiled header and the compiler's own start), so Verilator writes few large files.
@@ -129,6 +124,14 @@ $(VL_DIR)/bin/%/sim: vl-force | $(VL_BUILD_INPUTS)
 $(COV_DIR)/bin/%/sim: vl-force | $(COV_DIR)/coverage_off.vlt $(VL_BUILD_INPUTS)
 	$(vl_build_recipe)
 
+# Each recipe line of a build takes its memory in the job pool. A top-level build holds
+# two job slots' worth, since its compilers run side by side in the slots that make hands
+# its own make.
+VL_TOP_BUILD_KB ?= 2400000
+vl_build_kb = $(if $(filter $(1),$(VL_TOP_BUILDS)),$(VL_TOP_BUILD_KB),$(VL_JOB_KB))
+$(VL_DIR)/bin/%/sim: SHELL = python3 dv/pool.py shell vl-test build-$* $(call vl_build_kb,$*) bash
+$(COV_DIR)/bin/%/sim: SHELL = python3 dv/pool.py shell coverage build-$* $(call vl_build_kb,$*) bash
+
 # coverage is counted in the design only; the block wrappers that Verilator writes into
 # the build folder are left out too
 $(COV_DIR)/coverage_off.vlt:
@@ -145,19 +148,20 @@ $(BUILD)/vl_hier_params.sv:
 
 define vl_run_recipe
 @mkdir -p $(@D)
+@rm -f $@ $(@:.rc=.log) $(@:.rc=.time) $(@:.rc=.dat)
 @test -z "$(call vl_unmapped,$*)" || { echo "$*: no Verilator mapping of $(call vl_unmapped,$*)" \
   > $(@:.rc=.log); echo 2 > $@; exit 0; }
-@echo "run $*"
-@rc=0; $(TIMER) -f '%e %U %S %M' -o $(@:.rc=.time) timeout $(VL_TEST_TIMEOUT) \
+@echo "$(2): run $*"
+@rc=0; $(POOL_RUN) $(2) $* $(call vl_kb,$*) -- $(TIMER) -f '%e %U %S %M' -o $(@:.rc=.time) timeout $(VL_TEST_TIMEOUT) \
   $(@D)/../bin/$(call vl_build,$*)/sim $(call vl_run_args,$*) $(VL_COV_RUN) \
   > $(@:.rc=.log) 2>&1 || rc=$$?; echo $$rc > $@
 endef
 
 $(VL_DIR)/test/%.rc:
-	$(vl_run_recipe)
+	$(call vl_run_recipe,,vl-test)
 
 $(COV_DIR)/test/%.rc:
-	$(vl_run_recipe)
+	$(call vl_run_recipe,,coverage)
 
 # first error of each failed test
 vl_report = for t in $(VL_TESTS); do grep -qx 0 $(1)/test/$$t.rc 2>/dev/null && grep -q '^PASS' \
@@ -177,7 +181,6 @@ VL_TESTS ?= $(if $(CI_TESTS),$(filter-out %_sva,$(CI_TESTS)),$(filter-out top_%_
   top_%_sva,$(TESTS)))
 
 vl_needed = $(sort $(foreach t,$(VL_TESTS),$(call vl_build,$(t))))
-vl_free_gb = $$(awk '/^MemAvailable/ { printf "%.1f", $$2 / 1048576 }' /proc/meminfo)
 
 # The checker-bound top level differs from the plain one only in the blocks that carry
 # checkers, so it is built after it and takes every other block from ccache.
@@ -188,25 +191,34 @@ ifneq ($(filter $(VL_PLAIN_TOP),$(vl_needed)),)
     $(d)/bin/$(b)/sim: | $(d)/bin/$(VL_PLAIN_TOP)/sim)))
 endif
 
-# result folder; the top-level builds go first, since they take longest
-define vl_all
-@set -- $(call vl_order,$(vl_needed),/dev/null); jobs=$(or $(VL_JOBS),$$1); \
-  set -- $(wordlist 2,$(words x $(VL_TESTS)),$(call vl_order,$(VL_TESTS),$(or $(wildcard $(VL_COST)),/dev/null))); \
-  echo "$(words $(VL_TESTS)) tests from $(words $(vl_needed)) builds, $$jobs jobs at a time" \
-  "($(NPROC) cores, $(vl_free_gb) GB free)"; start=$$(date +%s); \
-  $(MAKE) --no-print-directory -j$$jobs -k $(foreach b,$(filter $(VL_TOP_BUILDS),$(vl_needed)),$(1)/bin/$(b)/sim) \
-  $$(printf '$(1)/test/%s.rc ' "$$@"); echo "builds and tests: $$(( $$(date +%s) - start )) s"
-endef
+# Every unit bench's build compiles the same Verilator runtime (24 s of processor time),
+# which ccache gives the later builds only, so one unit build goes ahead of the others.
+VL_FIRST_UNIT := $(firstword $(filter-out $(VL_TOP_BUILDS),$(vl_needed)))
+$(foreach d,$(VL_DIR) $(COV_DIR),$(foreach b,$(filter-out $(VL_FIRST_UNIT) $(VL_TOP_BUILDS),$(vl_needed)),$(eval \
+  $(d)/bin/$(b)/sim: | $(d)/bin/$(VL_FIRST_UNIT)/sim)))
 
-vl-build:
-	@set -- $(call vl_order,$(vl_needed),/dev/null); \
-	  $(MAKE) --no-print-directory -j$(or $(VL_JOBS),$$1) $(vl_needed:%=$(VL_DIR)/bin/%/sim)
+# The builds and runs of a result folder, the costliest first. A run costs its processor
+# time in dv/vl_test_cost.txt (or half as much again as in the simulator where it is not
+# listed), and a build its estimate and the longest run behind it.
+VL_TOP_BUILD_CPU ?= 600
+VL_UNIT_BUILD_CPU ?= 40
+$(foreach entry,$(shell awk '!/^\#/ && NF >= 3 { print $$1 "=" $$2 "=" $$3 }' $(VL_COST)),$(eval \
+  VL_CPU.$(word 1,$(subst =, ,$(entry))) := $(word 2,$(subst =, ,$(entry))))$(eval \
+  VL_KB.$(word 1,$(subst =, ,$(entry))) := $(word 3,$(subst =, ,$(entry)))))
+vl_cpu = $(or $(VL_CPU.$(1)),$(TEST_CPU.$(1):%=%*1.5),1000)
+vl_kb = $(or $(VL_KB.$(1):%=$$((% * 6 / 5 + 100000))),$(VL_JOB_KB))
+vl_build_cost = $(if $(filter $(1),$(VL_TOP_BUILDS)),$(VL_TOP_BUILD_CPU),$(VL_UNIT_BUILD_CPU))+max($(subst \
+  $(vl_space),$(comma),$(strip 0 $(foreach t,$(VL_TESTS),$(if $(filter $(1),$(call vl_build,$(t))),$(call vl_cpu,$(t)))))))
+vl_jobs = $(call pool_sorted,$(foreach b,$(vl_needed),$(1)/bin/$(b)/sim=$(call vl_build_cost,$(b))) \
+  $(foreach t,$(VL_TESTS),$(1)/test/$(t).rc=$(call vl_cpu,$(t))))
 
+VL_BUILD_SIMS = $(vl_needed:%=$(VL_DIR)/bin/%/sim)
+vl-build: $$(VL_BUILD_SIMS)
+
+vl-test: $$(call vl_jobs,$$(VL_DIR))
 vl-test:
-	@rm -rf $(VL_DIR)/test
-	$(call vl_all,$(VL_DIR))
 	@$(call vl_report,$(VL_DIR))
-	@$(vl_known); dv/test_summary.sh $(VL_DIR)/test $(VL_KNOWN) $(VL_TESTS)
+	@$(vl_known); dv/test_summary.sh $(VL_DIR)/test $(VL_KNOWN) $(VL_TESTS); rc=$$?; $(POOL_DONE) vl-test $$rc; exit $$rc
 
 # dv/vl_test_cost.txt from the costs of the last coverage run
 vl-test-cost:
@@ -219,15 +231,15 @@ COV_REPORT = python3 dv/coverage_report.py --exclusions dv/coverage_exclusions.t
   --plan doc/test_plan.rst $(addprefix --skip ,$(MACRO_MODELS)) --holes $(COV_DIR)/holes.txt
 
 # Only the runs that passed are merged, and each of them must have written its data.
+coverage: $$(call vl_jobs,$$(COV_DIR))
 coverage:
-	@rm -rf $(COV_DIR)/test $(COV_DIR)/merged.dat
-	$(call vl_all,$(COV_DIR))
+	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/report.txt
 	@$(call vl_report,$(COV_DIR))
 	@$(vl_known); dv/test_summary.sh $(COV_DIR)/test $(VL_KNOWN) $(VL_TESTS) > $(COV_DIR)/summary.txt; \
 	  tests=$$?; cat $(COV_DIR)/summary.txt; \
 	  passed=$$(awk '$$1 == "PASS" { printf "$(COV_DIR)/test/%s.dat ", $$2 }' $(COV_DIR)/summary.txt); \
-	  test -n "$$passed" || { echo "coverage: no test passed"; exit 1; }; \
-	  for data in $$passed; do test -s $$data || { echo "coverage: $$data was not written"; exit 1; }; done; \
-	  verilator_coverage --write $(COV_DIR)/merged.dat $$passed || exit 1; \
-	  $(COV_REPORT) $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt; report=$$?; \
-	  [[ $$tests -eq 0 && $$report -eq 0 ]]
+	  rc=0; if [[ -z $$passed ]]; then echo "coverage: no test passed"; rc=1; fi; \
+	  for data in $$passed; do test -s $$data || { echo "coverage: $$data was not written"; rc=1; }; done; \
+	  if [[ $$rc -eq 0 ]]; then verilator_coverage --write $(COV_DIR)/merged.dat $$passed || rc=1; fi; \
+	  if [[ $$rc -eq 0 ]]; then $(COV_REPORT) $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt || rc=1; fi; \
+	  [[ $$tests -eq 0 ]] || rc=1; $(POOL_DONE) coverage $$rc; exit $$rc

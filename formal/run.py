@@ -12,6 +12,9 @@ import sys
 import threading
 import time
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dv"))
+import pool  # noqa: E402
+
 # time sby needs past a job's own timeout to stop its engines and write its status
 GRACE_S = 60
 
@@ -52,18 +55,6 @@ class Job:
         self.error = None
 
 
-def cores_free():
-    return len(os.sched_getaffinity(0))
-
-
-def memory_free_kb():
-    with open("/proc/meminfo") as meminfo:
-        for line in meminfo:
-            if line.startswith("MemAvailable:"):
-                return int(line.split()[1])
-    raise RuntimeError("no MemAvailable in /proc/meminfo")
-
-
 def run_job(job, out_dir):
     prefix = out_dir / job.name
     if job.tasks == [None]:
@@ -85,37 +76,24 @@ def run_job(job, out_dir):
     job.seconds = time.monotonic() - start
 
 
-def schedule(jobs, out_dir, cores, memory_kb):
-    """Start the longest-limited jobs first while their cores and memory fit the budget."""
-    pending = sorted(jobs, key=lambda j: -j.limit)
-    running = []
-    lock = threading.Condition()
+def schedule(jobs, out_dir, share, order):
+    """Start the jobs in the given order, each when its cores and memory are free."""
+    pending = sorted(jobs, key=order)
 
-    def work(job):
+    def work(job, handle):
         try:
             run_job(job, out_dir)
         except Exception as err:  # a job that cannot start fails, it is never skipped
             job.error = str(err)
-        with lock:
-            running.remove(job)
-            lock.notify_all()
+        finally:
+            share.give(handle)
 
     threads = []
-    with lock:
-        while pending:
-            used_cores = sum(j.cores for j in running)
-            used_memory = sum(j.memory_kb for j in running)
-            job = next((j for j in pending if used_cores + j.cores <= cores
-                        and used_memory + j.memory_kb <= memory_kb), None)
-            if running and job is None:
-                lock.wait()
-                continue
-            job = job or pending[0]
-            pending.remove(job)
-            running.append(job)
-            thread = threading.Thread(target=work, args=(job,))
-            thread.start()
-            threads.append(thread)
+    for job in pending:
+        handle = share.take(job.cores, job.memory_kb, f"formal-{job.name}")
+        thread = threading.Thread(target=work, args=(job, handle))
+        thread.start()
+        threads.append(thread)
     for thread in threads:
         thread.join()
 
@@ -200,11 +178,10 @@ def main():
         print(f"formal: no timeout in the options of {', '.join(unlimited)}")
         return 1
 
-    cores = cores_free()
-    memory_kb = memory_free_kb()
-    print(f"formal: {len(jobs)} jobs on {cores} cores and {memory_kb // 1024} MB free")
+    share = pool.Share()
+    print(f"formal: {len(jobs)} jobs on {share.cores} cores and {share.budget // 1024} MB free")
     start = time.monotonic()
-    schedule(jobs, out_dir, cores, memory_kb)
+    schedule(jobs, out_dir, share, order=lambda job: -job.limit)
 
     known = {}
     if args.known and pathlib.Path(args.known).exists():

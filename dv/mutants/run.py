@@ -11,8 +11,9 @@ mutant_ID in dv/known_failing.txt is known to be open (its proof gives no
 answer in the time a run allows); it is not run, and is reported as known
 open with the reason given there.
 
-Rows run side by side as far as the cores this process may use and the memory
-free at the start allow, the longest kinds first. The result table, with the
+Rows run side by side as far as the job pool (dv/pool.py) allows: the cores of
+make's job slots, or this process's cores outside make, and the memory free at the
+start of the run, the longest kinds first. The result table, with the
 seconds of each row, goes to BUILD/mutants/results.tsv. The exit status is
 non-zero on a survivor, a proof that fails or gives no answer, a row that
 could not be judged, or more than two waivers.
@@ -29,6 +30,8 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import pool  # noqa: E402
 TABLE = HERE / "mutants.tsv"
 WAIVED = HERE / "waived.tsv"
 EQUIVALENT = HERE / "equivalent.tsv"
@@ -95,42 +98,16 @@ def apply_row(row, tree):
     return number
 
 
-def available():
-    """Cores this process may use, and the memory free now in GB."""
-    cores = len(os.sched_getaffinity(0))
-    memory = None
-    for line in Path("/proc/meminfo").read_text().splitlines():
-        if line.startswith("MemAvailable:"):
-            memory = int(line.split()[1]) / 1e6
-    if memory is None:
-        raise SystemExit("mutants: no MemAvailable in /proc/meminfo")
-    return cores, memory
-
-
-class Budget:
-    """Cores and memory shared by the jobs; a job waits until its share is free."""
-
-    def __init__(self, cores, memory):
-        self.total = (cores, memory)
-        self.free = [cores, memory]
-        self.lock = threading.Condition()
-
-    def fits(self, need):
-        memory, cores = need
-        return self.free[0] >= min(cores, self.total[0]) and \
-            self.free[1] >= min(memory, self.total[1])
-
-    def take(self, need):
-        memory, cores = need
-        self.free[0] -= min(cores, self.total[0])
-        self.free[1] -= min(memory, self.total[1])
-
-    def give(self, need):
-        memory, cores = need
-        with self.lock:
-            self.free[0] += min(cores, self.total[0])
-            self.free[1] += min(memory, self.total[1])
-            self.lock.notify_all()
+def read_costs():
+    """Processor seconds of each test's last run, from dv/test_cost.txt."""
+    path = ROOT / "dv" / "test_cost.txt"
+    costs = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) >= 2 and not line.startswith("#"):
+                costs[words[0]] = float(words[1])
+    return costs
 
 
 def kind_of(row, test, equivalent, known_open):
@@ -161,6 +138,7 @@ def run_test(row, test, work, timeout):
             ["make", "--no-print-directory", "run-one", f"T={test}", "BUILD=build",
              "SIM_THREADS=1", "SIM_FIRST_ERROR=1", f"TEST_TIMEOUT={timeout}"],
             cwd=copy, capture_output=True, text=True, timeout=timeout + 60,
+            env=pool.Share.child_env(),
         )
     except subprocess.TimeoutExpired:
         return "timed out", "wall-clock limit, not a kill"
@@ -188,7 +166,7 @@ def run_proof(row, build, timeout):
     result = subprocess.run(
         [sys.executable, str(HERE / "equiv.py"), "--build", build, "--timeout", str(timeout),
          row["id"]],
-        cwd=ROOT, capture_output=True, text=True,
+        cwd=ROOT, capture_output=True, text=True, env=pool.Share.child_env(),
     )
     lines = result.stdout.strip().splitlines()
     verdict = lines[-1] if lines else "no output"
@@ -228,18 +206,20 @@ def main():
     work = (ROOT / args.build / "mutants").resolve()
     work.mkdir(parents=True, exist_ok=True)
 
-    cores, memory = available()
-    budget = Budget(cores, memory)
-    print(f"mutants: {len(rows)} rows, {cores} cores, {memory:.1f} GB free", flush=True)
+    share = pool.Share()
+    print(f"mutants: {len(rows)} rows, {share.cores} cores, {share.budget / 1e6:.1f} GB for the jobs",
+          flush=True)
 
     kinds = {r["id"]: kind_of(r, args.test or r["test"], equivalent, known_open) for r in rows}
-    queue = sorted(rows, key=lambda r: ORDER.index(kinds[r["id"]] or "proof"))
+    cost = read_costs()
+    queue = sorted(rows, key=lambda r: (ORDER.index(kinds[r["id"]] or "proof"),
+                                        -cost.get(args.test or r["test"], 0)))
     results = {}
     seconds = {}
     threads = []
     start = time.monotonic()
 
-    def worker(row, need):
+    def worker(row, handle):
         began = time.monotonic()
         try:
             results[row["id"]] = judge(row, kinds[row["id"]], work, args, waived, equivalent,
@@ -248,19 +228,20 @@ def main():
             results[row["id"]] = ("no result", f"runner error: {error}")
         finally:
             seconds[row["id"]] = time.monotonic() - began
-            budget.give(need)
-            with budget.lock:
+            if handle:
+                share.give(handle)
+            with share.lock:
                 print(f"done {row['id']:4} {results[row['id']][0]} after {seconds[row['id']]:.0f} s",
                       flush=True)
 
     # in order, each row waiting for its share, so a large job is never passed by small ones
     for row in queue:
         kind = kinds[row["id"]]
-        need = NEEDS[kind] if kind else (0.0, 0)
-        with budget.lock:
-            budget.lock.wait_for(lambda: budget.fits(need))
-            budget.take(need)
-        thread = threading.Thread(target=worker, args=(row, need))
+        handle = None
+        if kind:
+            memory, cores = NEEDS[kind]
+            handle = share.take(cores, int(memory * 1e6), f"mutant-{row['id']}")
+        thread = threading.Thread(target=worker, args=(row, handle))
         thread.start()
         threads.append(thread)
     for thread in threads:

@@ -1,0 +1,282 @@
+#!/usr/bin/env python3
+"""Shared job slots of the test targets, and the time of each target.
+
+Make hands out the cores as jobserver tokens. Memory is held in a ledger: a job
+waits until the memory that it is expected to need fits beside what the running
+jobs hold, within the memory free when make started. A command started under a
+slot runs its own children without asking again.
+
+  pool.py run TARGET NAME KB [--cores N] -- COMMAND...   one job, its span recorded
+  pool.py shell TARGET NAME KB SHELL ARGS...             the same, as make's SHELL
+  pool.py done TARGET STATUS                            the target's time line
+  pool.py order < WORDS                                 names, the highest cost first
+"""
+import argparse
+import fcntl
+import os
+import re
+import resource
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+HELD = "POOL_HELD"
+
+
+def pool_dir():
+    return Path(os.environ.get("POOL_DIR", "build/pool"))
+
+
+def memory_budget_kb():
+    budget = os.environ.get("POOL_MEM_KB")
+    if budget:
+        return int(budget)
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1])
+    raise SystemExit("pool: no MemAvailable in /proc/meminfo")
+
+
+def alive(pid):
+    try:
+        os.kill(pid, 0)
+    except ProcessLookupError:
+        return False
+    except PermissionError:
+        return True
+    return True
+
+
+class Ledger:
+    """Memory held by running jobs, one line 'pid tag kB' each, under a file lock."""
+
+    def __init__(self, folder):
+        folder.mkdir(parents=True, exist_ok=True)
+        self.path = folder / "memory"
+        self.path.touch(exist_ok=True)
+
+    def _entries(self, handle):
+        handle.seek(0)
+        entries = []
+        for line in handle.read().splitlines():
+            pid, tag, kb = line.split()
+            if alive(int(pid)):
+                entries.append((int(pid), tag, int(kb)))
+        return entries
+
+    def _write(self, handle, entries):
+        handle.seek(0)
+        handle.truncate()
+        handle.write("".join(f"{pid} {tag} {kb}\n" for pid, tag, kb in entries))
+        handle.flush()
+
+    def take(self, kb, budget, tag):
+        """Wait until kb fits; a job larger than the budget waits for an empty ledger."""
+        while True:
+            with open(self.path, "r+") as handle:
+                fcntl.flock(handle, fcntl.LOCK_EX)
+                entries = self._entries(handle)
+                held = sum(entry[2] for entry in entries)
+                if not entries or held + kb <= budget:
+                    self._write(handle, entries + [(os.getpid(), tag, kb)])
+                    return
+            time.sleep(2)
+
+    def give(self, tag):
+        with open(self.path, "r+") as handle:
+            fcntl.flock(handle, fcntl.LOCK_EX)
+            entries = self._entries(handle)
+            self._write(handle, [e for e in entries if (e[0], e[1]) != (os.getpid(), tag)])
+
+
+class Tokens:
+    """Extra cores from make's jobserver; none outside a parallel make."""
+
+    def __init__(self):
+        self.fd = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                self.fd = os.open(word.split(":", 1)[1], os.O_RDWR)
+        self.held = []
+
+    def take(self, count):
+        while self.fd is not None and len(self.held) < count:
+            self.held.append(os.read(self.fd, 1))
+
+    def give(self):
+        while self.held:
+            os.write(self.fd, self.held.pop())
+
+
+class Slot:
+    """Memory and cores for one job: the caller's own token plus cores - 1 from make."""
+
+    def __init__(self, kb, cores=1, tag="job"):
+        self.kb = kb
+        self.cores = cores
+        self.tag = tag
+        self.nested = os.environ.get(HELD) == "1"
+        self.ledger = None if self.nested else Ledger(pool_dir())
+        self.tokens = Tokens() if (cores > 1 and not self.nested) else None
+
+    def __enter__(self):
+        if self.ledger:
+            self.ledger.take(self.kb, memory_budget_kb(), self.tag)
+        if self.tokens:
+            self.tokens.take(self.cores - 1)
+        return self
+
+    def __exit__(self, *exc):
+        if self.tokens:
+            self.tokens.give()
+        if self.ledger:
+            self.ledger.give(self.tag)
+
+
+class Share:
+    """Cores and memory for the jobs that one runner starts itself: its own slot of make,
+    more from make's jobserver, and the memory ledger. Without a jobserver the runner
+    counts the cores this process may use."""
+
+    def __init__(self):
+        self.cores = len(os.sched_getaffinity(0))
+        self.tokens = Tokens()
+        self.own_free = True
+        self.busy = 0
+        self.ledger = Ledger(pool_dir())
+        self.budget = memory_budget_kb()
+        self.lock = threading.Condition()
+
+    def take(self, cores, kb, tag):
+        """Blocks until the cores and the memory are free; gives the handle for give()."""
+        with self.lock:
+            own = self.own_free
+            self.own_free = False
+        extra = []
+        need = cores - own
+        if self.tokens.fd is not None:
+            for _ in range(need):
+                extra.append(os.read(self.tokens.fd, 1))
+        else:
+            with self.lock:
+                self.lock.wait_for(lambda: self.busy == 0 or self.busy + cores <= self.cores)
+                self.busy += cores
+        self.ledger.take(kb, self.budget, tag)
+        return own, extra, cores, tag
+
+    def give(self, handle):
+        own, extra, cores, tag = handle
+        self.ledger.give(tag)
+        for token in extra:
+            os.write(self.tokens.fd, token)
+        with self.lock:
+            if self.tokens.fd is None:
+                self.busy -= cores
+            if own:
+                self.own_free = True
+            self.lock.notify_all()
+
+    @staticmethod
+    def child_env():
+        """The environment of a job's command, whose own children take no share again."""
+        return dict(os.environ, **{HELD: "1"})
+
+
+def record(target, name, start, end, cpu, kb, status):
+    folder = pool_dir() / "spans"
+    folder.mkdir(parents=True, exist_ok=True)
+    with open(folder / target, "a") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        handle.write(f"{name} {start:.1f} {end:.1f} {cpu:.1f} {kb} {status}\n")
+
+
+def run(args):
+    command = args.command
+    nested = os.environ.get(HELD) == "1"
+    # a runner that shares out the pool itself holds nothing for its own process
+    with Slot(0 if args.share else args.kb, 1 if args.share else args.cores):
+        start = time.time()
+        env = dict(os.environ) if args.share else dict(os.environ, **{HELD: "1"})
+        child = subprocess.Popen(command, env=env, start_new_session=True)
+        # a stop of make reaches every process of the job
+        for sig in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+            signal.signal(sig, lambda number, frame: os.killpg(child.pid, number))
+        status = child.wait()
+        end = time.time()
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    if not nested:
+        record(args.target, args.name, start, end, usage.ru_utime + usage.ru_stime,
+               usage.ru_maxrss, status)
+    return status if status >= 0 else 128 - status
+
+
+def done(args):
+    path = pool_dir() / "spans" / args.target
+    lines = path.read_text().splitlines() if path.exists() else []
+    rows = [line.split() for line in lines]
+    end = time.time()
+    start = min((float(r[1]) for r in rows), default=end)
+    cpu = sum(float(r[3]) for r in rows)
+    jobs = len({r[0] for r in rows})
+    line = (f"make {args.target} took {end - start:.0f} s from its first job, {cpu:.0f} s of "
+            f"processor time in {jobs} jobs, exit status {args.status}")
+    (pool_dir() / f"{args.target}.status").write_text(f"{args.status}\n{line}\n")
+    print(f"pool: {line}")
+    return 0
+
+
+def order(_args):
+    """Words 'name=cost' on stdin, where a cost may be a sum, product or max of numbers; the names,
+    the highest cost first, ties by input order."""
+    jobs = []
+    for number, word in enumerate(sys.stdin.read().split()):
+        name, cost = word.rsplit("=", 1)
+        if not re.fullmatch(r"[0-9.+*,()max]+", cost):
+            raise SystemExit(f"pool: cost of {name} is not a sum or max of numbers: {cost}")
+        jobs.append((-float(eval(cost, {"__builtins__": {}, "max": max})), number, name))
+    print(" ".join(name for _, _, name in sorted(jobs)))
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="verb", required=True)
+    one = sub.add_parser("run")
+    one.add_argument("target")
+    one.add_argument("name")
+    one.add_argument("kb", type=int)
+    one.add_argument("--cores", type=int, default=1)
+    one.add_argument("--share", action="store_true",
+                     help="the command takes the cores and memory of its own jobs (Share)")
+    # make's SHELL for the recipe lines of a target: each line is a job
+    line = sub.add_parser("shell")
+    line.add_argument("target")
+    line.add_argument("name")
+    line.add_argument("kb", type=int)
+    end = sub.add_parser("done")
+    end.add_argument("target")
+    end.add_argument("status", type=int)
+    sub.add_parser("order")
+    # the command is everything after '--' (run) or after the memory (shell)
+    argv = sys.argv[1:]
+    command = []
+    if argv[:1] == ["run"] and "--" in argv:
+        command = argv[argv.index("--") + 1:]
+        argv = argv[:argv.index("--")]
+    elif argv[:1] == ["shell"]:
+        command = argv[4:]
+        argv = argv[:4]
+    args = parser.parse_args(argv)
+    args.command = command
+    if args.verb == "shell":
+        args.cores = 1
+        args.share = False
+        return run(args)
+    return {"run": run, "done": done, "order": order}[args.verb](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
