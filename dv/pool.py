@@ -181,8 +181,13 @@ class Share:
 
     @staticmethod
     def child_env():
-        """The environment of a job's command, whose own children take no share again."""
-        return dict(os.environ, **{HELD: "1"})
+        """The environment of a job's command, whose own children take no share again.
+        Make's job slots are left out, because the runner has already taken the job's
+        cores, and sby and make would otherwise take more of them."""
+        env = dict(os.environ, **{HELD: "1"})
+        for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+            env.pop(name, None)
+        return env
 
 
 def record(target, name, start, end, cpu, kb, status):

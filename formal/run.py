@@ -62,7 +62,7 @@ def run_job(job, out_dir):
     else:
         cmd = ["sby", "-f", "--prefix", str(prefix), str(job.path)]
     # abc has been seen to hang under a long TMPDIR, so the jobs get a short one
-    env = dict(os.environ, TMPDIR="/tmp")
+    env = dict(pool.Share.child_env(), TMPDIR="/tmp")
     start = time.monotonic()
     with open(out_dir / f"{job.name}.log", "w") as log:
         proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, text=True,

@@ -44,12 +44,12 @@ VERDICT = re.compile(r"^(PASS|FAIL)\b", re.MULTILINE)
 GOOD = ("killed", "proved equivalent", "waived")
 OPEN = "known open"
 
-# Memory of one job in GB and the cores it keeps busy. A top-level run at one
-# thread peaked at 1.6 to 3.0 GB, a unit bench below 1 GB, and a proof runs two
-# eqy jobs at a time.
+# Memory of one job in GB and the cores it keeps busy. A top-level run with the
+# simulator's code built on its one thread peaked at 0.9 GB (1.6 to 3.0 GB with its
+# build thread), a unit bench below 1 GB, and a proof runs two eqy jobs at a time.
 NEEDS = {
     "proof": (4.0, 2),
-    "top": (3.0, 1),
+    "top": (1.5, 1),
     "unit": (1.0, 1),
 }
 ORDER = ("proof", "top", "unit")
