@@ -88,16 +88,19 @@ header `sw/pzl_regs.h`.
 make lint elab test coverage formal mutants
 ```
 
-This is the test command. `.ci/run` installs what it needs and runs these
-targets one after another, printing the machine's cores, free memory and
-load and the time of each target. The tools it calls are described in
-`tools/README.rst`.
+This is the test command. `.ci/run` installs what it needs and runs it,
+printing the machine's cores, free memory and load and the time of each
+target. Targets given together share one pool of jobs: as many at once as
+the cores this process may use, each started when the memory it is expected
+to need is free, the costliest first across the targets. Each target prints
+its wall time from its first job to its end and its processor time. The
+tools it calls are described in `tools/README.rst`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator (`-Wall`) and slang on the simulation build and on the synthesis build of each top, in which the RAM wrappers use the ASAP7 macros. Waivers and their reasons are in `rtl/lint_waivers.vlt`. |
 | `make elab` | Elaboration of the synthesis build of each top, refusing latches, combinational loops, and undriven or multiply driven nets. |
-| `make test` | The tests of `CI_TESTS` in `dv/tests.mk` in the simulator: every unit bench, the top-level tests of the CI list at one seed and a CI length, the target tests at their full figures, and one top-level test with the formal checkers bound (the test plan names the top-level tests kept to the full list and why). The tests share one pool of one-thread runs, the longest first, with as many jobs as the cores this process may use, fewer where the free memory cannot hold the largest runs side by side. Each result line gives the test's wall time, processor time, peak memory and clocks, and the target ends with a line `N passed, M failed`. Tests listed in `dv/known_failing.txt` run and are reported but do not fail the target. Every test stops on its own cycle watchdog; a wall-clock limit of 1,800 s is a backstop that fails the test. |
+| `make test` | The tests of `CI_TESTS` in `dv/tests.mk` in the simulator: every unit bench, the top-level tests of the CI list at one seed and a CI length, the target tests at their full figures, and one top-level test with the formal checkers bound (the test plan names the top-level tests kept to the full list and why). The tests are one-thread runs in the job pool, the longest first. Each result line gives the test's wall time, processor time, peak memory and clocks, and the target ends with a line `N passed, M failed`. Tests listed in `dv/known_failing.txt` run and are reported but do not fail the target. Every test stops on its own cycle watchdog; a wall-clock limit of 1,800 s is a backstop that fails the test. |
 | `make regress` | Every test of `dv/tests.mk` the same way, outside CI: every seed, the full lengths, the error-counter saturation tests, and a copy of every full-length top-level test with the formal checkers bound (`*_sva`). The test plan lists what each list holds and why. |
 | `make formal` | The SymbiYosys jobs of `formal/`, each under its own time limit and as many at once as the usable cores and free memory hold, with one line per property and one per job (proved by induction or bounded, the depth and the time). Each property is also bound into the simulations as a concurrent assertion (`dv/sva`). |
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), each row against the shortest test seen to kill it at one simulator thread, ending at the first error, as many rows at once as the usable cores and free memory allow. Reports killed, proved equivalent (eqy) and waived rows apart, with counts and times. |
