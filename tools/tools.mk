@@ -15,13 +15,24 @@ SIM_THREADS ?= 1
 SIM_FIRST_ERROR ?= 0
 # The simulator compiles the design again at higher levels on a thread of its own while a
 # run goes on. A mutant run mostly ends soon after initialization, before the faster code
-# pays off, so it builds its code on the simulation thread alone: a top-level mutant run
-# killed at the same error took 126 s of processor time against 163 s, at half the peak
-# memory. A long test took a third more processor time that way, so the tests keep it.
-SIM_BUILD_THREADS ?= $(if $(filter 1,$(SIM_FIRST_ERROR)),0,$(SIM_THREADS))
+# pays off, so it builds its code on the simulation thread alone (--build-threads 0): a
+# top-level mutant run killed at the same error took 126 s of processor time against
+# 163 s, at half the peak memory. So does a test whose last run (dv/test_cost.txt) took at
+# most SIM_SHORT_CLOCKS clocks and SIM_SHORT_CPU seconds, mostly initialization: top_short
+# took 84 s against 113 s, top_l2l3_ci 112 s against 134 s and top_ternary_commit
+# (16,347 clocks) 127 s against 161 s, where top_table_bounds (20,043 clocks) came out
+# even and top_reset_traffic_ci took 959 s against 745 s.
+# SIM_BUILD_THREADS sets the count for every run. The fifth argument of SIM_RUN is the
+# test's name.
+SIM_SHORT_CLOCKS ?= 17000
+SIM_SHORT_CPU ?= 90
+SIM_SHORT_TESTS := $(shell awk -v clocks=$(SIM_SHORT_CLOCKS) -v cpu=$(SIM_SHORT_CPU) \
+  '$$4 > 0 && $$4 <= clocks && $$2 <= cpu { print $$1 }' $(dir $(lastword $(MAKEFILE_LIST)))../dv/test_cost.txt)
+sim_build_threads = $(or $(SIM_BUILD_THREADS),$(if $(filter 1,$(SIM_FIRST_ERROR)),0,$(if $(filter \
+  $(SIM_SHORT_TESTS),$(1)),0,$(SIM_THREADS))))
 # The cover points are counted in the Verilator coverage run; in these runs they cost
 # about 15 % of a top-level test's processor time, so they are dropped (--no-cover).
-SIM_RUN = $(SIM_TOOL) sim --timescale 1ns/1ps --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS) \
+SIM_RUN = $(SIM_TOOL) sim --timescale 1ns/1ps --threads $(SIM_THREADS) --build-threads $(call sim_build_threads,$(5)) \
   --no-cover $(if $(filter 1,$(SIM_THREADS)),--repeat) $(if $(filter 1,$(SIM_FIRST_ERROR)),--stop-after-errors 1) \
   -f $(1) --top $(2) --seed $(3) $(4)
 
