@@ -179,7 +179,7 @@ $(1)/%.rc: FORCE
 	@rm -f $$@ $(1)/$$*.log $(1)/$$*.time
 	@echo "$(2): run $$*"
 	@rc=0; $$(POOL_RUN) $(2) $$* $$(call test_kb,$$*) -- $$(TIMER) -f '%e %U %S %M' -o $(1)/$$*.time timeout $$(TEST_TIMEOUT) \
-	  $$(call SIM_RUN,$$(call test_files,$$*),$$(call test_top,$$*),$$(call test_seed,$$*),$$(call test_extra,$$*)) \
+	  $$(call SIM_RUN,$$(call test_files,$$*),$$(call test_top,$$*),$$(call test_seed,$$*),$$(call test_extra,$$*),$$*) \
 	  > $(1)/$$*.log 2>&1 || rc=$$$$?; echo $$$$rc > $$@
 endef
 
