@@ -38,13 +38,15 @@ export POOL_DIR := $(abspath $(BUILD))/pool
 export POOL_MEM_KB := $(shell awk -v reserve=$(POOL_RESERVE_KB) '/^MemAvailable/ { print $$2 - reserve }' /proc/meminfo)
 POOL_RUN = python3 dv/pool.py run
 POOL_DONE = python3 dv/pool.py done
+POOL_NOW = $$(date +%s.%N)
 ifneq ($(filter $(POOL_GOALS),$(MAKECMDGOALS)),)
   ifeq ($(filter -j%,$(MAKEFLAGS)),)
     MAKEFLAGS += -j$(NPROC)
   endif
   MAKEFLAGS += -k
 endif
-# every target given starts with the jobs of all of them in one order
+# Every target given starts with the jobs of all of them in one order. Its summary then
+# follows the last job of the pool, so its time is taken from the spans of its own jobs.
 ifneq ($(word 2,$(POOL_GIVEN)),)
 $(POOL_GIVEN): pool-order
 endif
@@ -152,11 +154,13 @@ TEST_JOBS_CI = $(call test_jobs,$(CI_TESTS),$(BUILD)/test)
 
 test: $$(TEST_JOBS_CI)
 test:
-	@dv/test_summary.sh $(BUILD)/test dv/known_failing.txt $(CI_TESTS); rc=$$?; $(POOL_DONE) test $$rc; exit $$rc
+	@since=$(POOL_NOW); dv/test_summary.sh $(BUILD)/test dv/known_failing.txt $(CI_TESTS); rc=$$?; \
+	  $(POOL_DONE) test $$rc --since $$since; exit $$rc
 
 regress: $$(call test_jobs,$$(REGRESS_TESTS),$$(BUILD)/regress)
 regress:
-	@dv/test_summary.sh $(BUILD)/regress dv/known_failing.txt $(REGRESS_TESTS); rc=$$?; $(POOL_DONE) regress $$rc; exit $$rc
+	@since=$(POOL_NOW); dv/test_summary.sh $(BUILD)/regress dv/known_failing.txt $(REGRESS_TESTS); rc=$$?; \
+	  $(POOL_DONE) regress $$rc --since $$since; exit $$rc
 
 # dv/test_cost.txt from the costs of the last runs, make regress then make test
 test-cost:

@@ -219,15 +219,20 @@ def run(args):
 
 
 def done(args):
+    """The target's time: from the start of its first job to the end of its last, and the
+    summary's own time from --since. In a pool the summary may run long after the jobs."""
     path = pool_dir() / "spans" / args.target
     lines = path.read_text().splitlines() if path.exists() else []
     rows = [line.split() for line in lines]
-    end = time.time()
-    start = min((float(r[1]) for r in rows), default=end)
+    now = time.time()
+    start = min((float(r[1]) for r in rows), default=now)
+    end = max((float(r[2]) for r in rows), default=now)
+    summary = now - args.since if args.since else 0.0
     cpu = sum(float(r[3]) for r in rows)
     jobs = len({r[0] for r in rows})
-    line = (f"make {args.target} took {end - start:.0f} s from its first job, {cpu:.0f} s of "
-            f"processor time in {jobs} jobs, exit status {args.status}")
+    line = (f"make {args.target} took {end - start + summary:.0f} s from its first job, "
+            f"{cpu:.0f} s of processor time in {jobs} job{'' if jobs == 1 else 's'}, "
+            f"exit status {args.status}")
     (pool_dir() / f"{args.target}.status").write_text(f"{args.status}\n{line}\n")
     print(f"pool: {line}")
     return 0
@@ -264,6 +269,7 @@ def main():
     end = sub.add_parser("done")
     end.add_argument("target")
     end.add_argument("status", type=int)
+    end.add_argument("--since", type=float, help="start of the summary, in seconds since 1970")
     sub.add_parser("order")
     # the command is everything after '--' (run) or after the memory (shell)
     argv = sys.argv[1:]

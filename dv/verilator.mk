@@ -218,7 +218,8 @@ vl-build: $$(VL_BUILD_SIMS)
 vl-test: $$(call vl_jobs,$$(VL_DIR))
 vl-test:
 	@$(call vl_report,$(VL_DIR))
-	@$(vl_known); dv/test_summary.sh $(VL_DIR)/test $(VL_KNOWN) $(VL_TESTS); rc=$$?; $(POOL_DONE) vl-test $$rc; exit $$rc
+	@since=$(POOL_NOW); $(vl_known); dv/test_summary.sh $(VL_DIR)/test $(VL_KNOWN) $(VL_TESTS); rc=$$?; \
+	  $(POOL_DONE) vl-test $$rc --since $$since; exit $$rc
 
 # dv/vl_test_cost.txt from the costs of the last coverage run
 vl-test-cost:
@@ -235,11 +236,11 @@ coverage: $$(call vl_jobs,$$(COV_DIR))
 coverage:
 	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/report.txt
 	@$(call vl_report,$(COV_DIR))
-	@$(vl_known); dv/test_summary.sh $(COV_DIR)/test $(VL_KNOWN) $(VL_TESTS) > $(COV_DIR)/summary.txt; \
+	@since=$(POOL_NOW); $(vl_known); dv/test_summary.sh $(COV_DIR)/test $(VL_KNOWN) $(VL_TESTS) > $(COV_DIR)/summary.txt; \
 	  tests=$$?; cat $(COV_DIR)/summary.txt; \
 	  passed=$$(awk '$$1 == "PASS" { printf "$(COV_DIR)/test/%s.dat ", $$2 }' $(COV_DIR)/summary.txt); \
 	  rc=0; if [[ -z $$passed ]]; then echo "coverage: no test passed"; rc=1; fi; \
 	  for data in $$passed; do test -s $$data || { echo "coverage: $$data was not written"; rc=1; }; done; \
 	  if [[ $$rc -eq 0 ]]; then verilator_coverage --write $(COV_DIR)/merged.dat $$passed || rc=1; fi; \
 	  if [[ $$rc -eq 0 ]]; then $(COV_REPORT) $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt || rc=1; fi; \
-	  [[ $$tests -eq 0 ]] || rc=1; $(POOL_DONE) coverage $$rc; exit $$rc
+	  [[ $$tests -eq 0 ]] || rc=1; $(POOL_DONE) coverage $$rc --since $$since; exit $$rc
