@@ -21,18 +21,21 @@ VL_FLAGS := --cc --exe --timing --assert --timescale 1ns/1ps --x-assign unique \
 VL_COV_FLAGS := --coverage-line --coverage-user $(COV_DIR)/coverage_off.vlt
 
 # The evaluation code of the top level is optimized: the top-level runs are most of the
-# processor time of a coverage run. A unit bench runs for seconds, so its evaluation code
-# is not optimized, which halves its compiler time, except in the benches of VL_OPT_TESTS,
-# whose runs would then take longer than the compiler saves. The code that runs once at
-# the start is never optimized.
-VL_OPT ?= -O1
+# processor time of a coverage run. At -O2 instead of -O1 the top-level build took 4 % more
+# processor time and top_short and top_l2l3_ci ran in 10 % and 13 % less, with the same
+# coverage data. A unit bench runs for seconds, so its evaluation code is not optimized,
+# which halves its compiler time, except in the benches of VL_OPT_TESTS (at -O1), whose
+# runs would then take longer than the compiler saves. The code that runs once at the
+# start is never optimized.
+VL_OPT ?= -O2
+VL_OPT_UNIT_RUNS ?= -O1
 VL_UNIT_OPT ?= -O0
 VL_OPT_SLOW ?= -O0
 VL_TEST_OPT ?= -O0
 VL_TEST_MK := $(abspath dv/vl_test_opt.mk)
 VL_OPT_TESTS ?= parser exact
-vl_fast_opt = $(if $(filter $(1),$(VL_TOP_BUILDS) $(foreach t,$(VL_OPT_TESTS),$(call \
-  vl_build,$(t)))),$(VL_OPT),$(VL_UNIT_OPT))
+vl_fast_opt = $(if $(filter $(1),$(VL_TOP_BUILDS)),$(VL_OPT),$(if $(filter $(1),$(foreach \
+  t,$(VL_OPT_TESTS),$(call vl_build,$(t)))),$(VL_OPT_UNIT_RUNS),$(VL_UNIT_OPT)))
 vl_make_flags = OPT_FAST=$(call vl_fast_opt,$(1)) OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=-O2 \
   VL_OPT=$(call vl_fast_opt,$(1)) VL_TEST_OPT=$(VL_TEST_OPT) $(if $(VL_CCACHE),OBJCACHE=ccache)
 
