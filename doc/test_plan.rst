@@ -903,64 +903,192 @@ of ``make run-one``.
      - the bound checkers raise a run's memory and time by about 70 %
        (``top_l2l3``: 3.9 GB and 98 s against 6.6 GB and 174 s)
 
-CI time on two cores
-====================
+CI run time
+===========
 
-On two cores every target of ``.ci/run`` keeps both cores busy from its start
-to its end, so its wall time is about half the processor time of its builds
-and runs. The coverage run is the largest part. CI starts from a clean clone
-with an empty ccache, so the coverage run compiles the top level and 22 unit
-benches in full, and ccache serves only the Verilator runtime, which every
-build shares, and the blocks that a second top-level build has in common with
-the first. A cold ccache cost no measurable time: the control unit's bench
-took 57 s of processor time with ccache and 59 s without it.
+``.ci/run`` runs the test command once, and its six targets share one pool of
+jobs (``dv/pool.py``). Make runs as many jobs at once as the cores the process
+may use. A job starts only when the memory it is expected to need fits beside
+that of the running jobs, within the memory free when make started, less
+1 GB. A test is expected to need its peak in ``dv/test_cost.txt`` or
+``dv/vl_test_cost.txt`` and a fifth more, a top-level Verilator build 2.4 GB,
+a unit build 1.2 GB, a lint job 2.5 GB, a formal job its own figure and a
+mutant row 1.5 GB (top level), 1 GB (unit bench) or 4 GB (proof). The jobs of
+all six targets start in one order, the costliest first by the processor time
+of their last run. A Verilator build counts as its estimate plus the longest
+run that waits on it, so the top-level build starts first. The formal and
+mutant runners are one job each, and each job that they start takes a further
+slot from make. The targets therefore overlap, and no target ends with a few
+long jobs on an otherwise idle machine. Each target's summary follows the last
+job of the pool and gives the target's wall time, from the start of its first
+job to the end of its last plus the summary itself, and the processor time of
+its jobs. ``.ci/run`` repeats these lines.
 
-The compiler's share was cut by the two build settings given under Coverage.
-Each build below is one that ``make coverage`` makes, each from an empty
-ccache, on the shared eight-core machine at loads of 7 to 24. The unit benches
-of both settings were built in the same half hour, one build at a time each.
-Processor time is user and system time for the top level and user time for the
-unit benches.
+Where the time goes
+-------------------
+
+The last runs of the whole CI took these times. On two cores every target
+kept both cores busy, so its processor time was about twice its wall time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 56
+
+   * - Target
+     - Two cores
+     - Eight cores
+     - Largest parts
+   * - lint
+     - 206 s
+     - 109 s
+     - four Verilator runs with ``-Wall`` of about 2 minutes each
+   * - elab
+     - 7 s
+     - 8 s
+     -
+   * - test
+     - 1,404 s
+     - 1,013 s
+     - 37 top-level tests, each at least the 8,263 clocks of initialization;
+       ``top_reset_traffic_ci`` took 816 s on eight cores
+   * - coverage
+     - 2,715 s
+     - 1,662 s
+     - three top-level builds, 22 unit builds, 34 top-level runs
+   * - formal
+     - 240 s
+     - 130 s
+     - the meter, parser and exact-match jobs
+   * - mutants
+     - 1,523 s
+     - 716 s
+     - 23 top-level rows and 8 proofs
+
+The parts below were measured one run at a time or in pairs, on the shared
+eight-core machine at load averages of 7 to 19 unless a figure says
+otherwise. Processor time is user and system time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 18 30
+
+   * - Part
+     - Processor time
+     - Note
+   * - Simulator, top-level test, reading to the start of the run
+     - 2.5 s
+     - 0.35 GB; ``top_short`` at a load of 0.2
+   * - Simulator, the thread that compiles the design again at higher levels
+       during the run
+     - 34 s of 81 s (``top_short``, load 0.2), 45 s of 114 s, 54 s of 187 s
+       (``top_throughput``)
+     - the run's peak memory is 1.74 GB with the thread and 0.91 GB without
+   * - Simulator, ``top_short`` with the simulator's cache filled by an
+       earlier run
+     - 107 s against 113 s
+     - the reading took 0.16 s instead of 2.5 s; the compile thread took
+       44 s against 45 s, so the cache keeps only the reading
+   * - Verilator top-level build, empty ccache, two jobs
+     - 988 s
+     - 1.39 GB
+   * - Verilator egress bench build, every block from ccache
+     - 403 s
+     - its test module holds the sequences of every ingress test, 8.2 MB of
+       its 20.5 MB of C++
+   * - Verilator runtime, compiled by a unit build without ccache
+     - 24 s
+     - the same in every unit build; a top-level build compiles its own
+   * - Unit build of ``csr`` (runtime compiled), of ``digest`` (runtime from
+       ccache)
+     - 70 s, 29 s
+     - 0.35 GB
+   * - Verilator run of ``top_short`` with coverage
+     - 102 s
+     - stage blocks 62 %, of which assertion sampling 20 %; the calls
+       between blocks 12 %; parser engines 16 % (sampled profile)
+   * - Formal jobs, three at once
+     - 863 s in all
+     - meter 209 s, parser 181 s, exact match 164 s, SALU 106 s, counter and
+       egress admission 44 s each, ternary 27 s, ingress admission 19 s, the
+       others 2 s each; the longest time limits go first and match this order
+   * - Mutant proof M11 (deparser)
+     - 522 s
+     - three of its five partitions ran Yosys's SAT step to its limit (about
+       50 s each) before k-induction proved them
+
+A run takes more processor time beside other work. The same tests took
+these times in the cost lists, measured on a quieter machine, and at load
+averages of 10 to 16. In the eight-core CI run the top-level tests took about
+three times their cost-list time in wall time, which is this effect together
+with the simulator's second thread, which then has no idle core.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Build
-     - Files cut at 5,000 statements, tests optimized
-     - New settings
-     - Saved
-   * - Top level (``make coverage``)
-     - 838 s, 1.85 GB
-     - 578 s, 1.38 GB
-     - 260 s
-   * - 22 unit benches
-     - 1,158 s
-     - 810 s
-     - 348 s
+   * - Run
+     - Cost list
+     - Loaded machine
+     - Ratio
+   * - ``top_table_bounds``
+     - 66 s
+     - 200 s
+     - 3.0
+   * - ``top_reset_traffic_ci``
+     - 237 s
+     - 745 s
+     - 3.1
+   * - ``top_throughput``
+     - 80 s
+     - 189 s
+     - 2.4
+   * - ``top_short`` in Verilator
+     - 45 s
+     - 102 s
+     - 2.3
 
-The runs take the same time. ``top_short`` took 65 s of processor time in the
-old top-level build and 63 s in the new one, and ``top_errors_ci`` took 417 s
-with its test sequences optimized and 404 s without, each pair run side by
-side. Both tests wrote the same coverage data, all 1,510 points with the same
-counts, from either build. The parser bench keeps its optimized build:
-unoptimized, the build took 101 s less and the run was stopped after 113 s,
-against 17 s optimized.
+Changes and their savings
+-------------------------
 
-The last two-core run took 5,771 s, of which the coverage run took 2,896 s.
-Half the 608 s of processor time saved gives an estimate of 2,590 s for the
-coverage run and 5,470 s (91 minutes) for the whole run, with ``make test``,
-``make formal`` and ``make mutants`` as they were. The egress top level and
-the system test add two top-level builds, which the same settings make about
-a third cheaper.
+Each pair below ran side by side, so both runs saw the same load. Every run
+of a pair passed, or was killed by the same error, in the same number of
+clocks.
 
-With the egress, a run beside other work took 7,848 s. With the CI variants
-of ``top_reset_traffic``, ``top_errors``, ``top_parser_rewrite`` and
-``top_random_program`` shortened and Verilator's lint run without its
-data-flow optimization, a clean clone under ``taskset -c 0,1`` with nothing
-else on the machine took 6,095 s: lint 206 s, elab 7 s, test 1,404 s,
-coverage 2,715 s, formal 240 s and mutants 1,523 s. The two runs are not
-compared target by target, because the first shared the machine.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Change
+     - Before
+     - After
+   * - Mutant runs build the simulator's code on the simulation thread
+       alone (Tools, section Simulation)
+     - M64 (``top_table_bounds``): 163 s, 1.90 GB; M87: 5.5 s
+     - 126 s, 0.91 GB; 4.7 s
+   * - The same for tests of at most 17,000 clocks and 90 s in
+       ``dv/test_cost.txt`` (15 tests of the CI list)
+     - ``top_short`` 113 s (not side by side), ``top_l2l3_ci`` 134 s,
+       ``top_ternary_commit`` 161 s
+     - 84 s, 112 s, 127 s
+   * - Not taken: the same for longer tests
+     - ``top_table_bounds`` 200 s, ``top_throughput`` 189 s,
+       ``top_reset_traffic_ci`` 745 s
+     - 193 s, 318 s, 959 s
+   * - Verilator's evaluation code of the top level at ``-O2`` instead of
+       ``-O1`` (``VL_OPT``)
+     - build 988 s; ``top_short`` 102 s, ``top_l2l3_ci`` 120 s
+     - build 1,028 s; 92 s, 105 s, with coverage data equal byte for byte
+   * - Unit builds wait for one unit build, which puts the runtime in ccache
+     - 24 s for every unit build that started beside the first
+     - once
+   * - One pool for all targets, the costliest jobs first
+     - each target ends on its longest jobs
+     - the targets overlap
+
+Simulator settings that did not pay: its checks off (133 s against 137 s
+for ``top_short``), its cache (above), and its batch mode, whose rows share
+only the reading of the sources. No CI length was shortened, so every test of
+the CI list runs as before.
 
 Cost of a top-level test
 ========================
