@@ -445,7 +445,8 @@ formal-jobs:
 	  --job-mem-mb $(FORMAL_JOB_MEM_MB) --known dv/known_failing.txt $(FORMAL_JOBS) || rc=$$?; \
 	  echo $$rc > $(BUILD)/formal.rc
 
-# rows side by side as the cores and the free memory allow, each at one simulator thread
+# rows side by side as the cores and the free memory allow, each at one simulator thread;
+# MUTANTS names some rows only
 mutants: mutant-rows
 mutants:
 	@rc=$$(cat $(BUILD)/mutants.rc); $(POOL_DONE) mutants $$rc; exit $$rc
@@ -453,7 +454,7 @@ mutants:
 mutant-rows:
 	@rm -f $(BUILD)/mutants.rc
 	@rc=0; test -f dv/mutants/run.py || { echo "mutants: no mutant runner (dv/mutants/run.py)"; rc=1; }; \
-	  [[ $$rc -ne 0 ]] || $(POOL_RUN) mutants rows 0 --share -- python3 dv/mutants/run.py --build $(BUILD) || rc=$$?; \
+	  [[ $$rc -ne 0 ]] || $(POOL_RUN) mutants rows 0 --share -- python3 dv/mutants/run.py --build $(BUILD) $(MUTANTS) || rc=$$?; \
 	  echo $$rc > $(BUILD)/mutants.rc
 
 # The jobs of every target given, the costliest first by processor seconds. The lint jobs

@@ -16,6 +16,7 @@ import fcntl
 import os
 import re
 import resource
+import select
 import signal
 import subprocess
 import sys
@@ -74,13 +75,13 @@ class Ledger:
         handle.flush()
 
     def take(self, kb, budget, tag):
-        """Wait until kb fits; a job larger than the budget waits for an empty ledger."""
+        """Wait until kb fits; a job larger than the budget waits until no job holds memory."""
         while True:
             with open(self.path, "r+") as handle:
                 fcntl.flock(handle, fcntl.LOCK_EX)
                 entries = self._entries(handle)
                 held = sum(entry[2] for entry in entries)
-                if not entries or held + kb <= budget:
+                if held == 0 or held + kb <= budget:
                     self._write(handle, entries + [(os.getpid(), tag, kb)])
                     return
             time.sleep(2)
@@ -99,12 +100,16 @@ class Tokens:
         self.fd = None
         for word in os.environ.get("MAKEFLAGS", "").split():
             if word.startswith("--jobserver-auth=fifo:"):
-                self.fd = os.open(word.split(":", 1)[1], os.O_RDWR)
+                self.fd = os.open(word.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
         self.held = []
 
     def take(self, count):
         while self.fd is not None and len(self.held) < count:
-            self.held.append(os.read(self.fd, 1))
+            select.select([self.fd], [], [])
+            try:
+                self.held.append(os.read(self.fd, 1))
+            except BlockingIOError:
+                pass
 
     def give(self):
         while self.held:
@@ -151,19 +156,27 @@ class Share:
         self.lock = threading.Condition()
 
     def take(self, cores, kb, tag):
-        """Blocks until the cores and the memory are free; gives the handle for give()."""
-        with self.lock:
-            own = self.own_free
-            self.own_free = False
+        """Blocks until the cores and the memory are free; gives the handle for give().
+        The runner's own slot is used whenever it is free, also while a job waits for a
+        token, so that no slot stands idle behind a job that needs two."""
+        own = False
         extra = []
-        need = cores - own
-        if self.tokens.fd is not None:
-            for _ in range(need):
-                extra.append(os.read(self.tokens.fd, 1))
-        else:
+        if self.tokens.fd is None:
             with self.lock:
                 self.lock.wait_for(lambda: self.busy == 0 or self.busy + cores <= self.cores)
                 self.busy += cores
+        while self.tokens.fd is not None and own + len(extra) < cores:
+            with self.lock:
+                if not own and self.own_free:
+                    self.own_free = False
+                    own = True
+                    continue
+            ready, _, _ = select.select([self.tokens.fd], [], [], 0.5)
+            if ready:
+                try:
+                    extra.append(os.read(self.tokens.fd, 1))
+                except BlockingIOError:
+                    pass
         self.ledger.take(kb, self.budget, tag)
         return own, extra, cores, tag
 
