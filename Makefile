@@ -101,37 +101,40 @@ help:
 	@echo "make mutants    mutation run over the mutant table in dv/mutants"
 	@echo "make clean      remove $(BUILD)/"
 
-# memory of one lint job and one elaboration job; a failed job fails its target
+# Memory of one lint job and one elaboration job. A job's exit status goes to its span,
+# and the target fails when any of its jobs failed or did not run, so that a failed job
+# stops no other target of the pool.
 LINT_KB ?= 2500000
 ELAB_KB ?= 1000000
+POOL_JOB = $(POOL_RUN) --keep-going
 
 lint: $(LINT_JOBS)
 lint:
-	@$(POOL_DONE) lint 0
+	@$(POOL_DONE) lint --expect $(words $(LINT_JOBS))
 
 define lint_rules
 lint-verilator-sim-$(1):
-	$$(POOL_RUN) lint $$@ $$(LINT_KB) -- $$(call VERILATOR_LINT,$(1)) -f $$(call top_f,$(1))
+	$$(POOL_JOB) lint $$@ $$(LINT_KB) -- $$(call VERILATOR_LINT,$(1)) -f $$(call top_f,$(1))
 
 lint-verilator-macro-$(1):
-	$$(POOL_RUN) lint $$@ $$(LINT_KB) -- $$(call VERILATOR_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
+	$$(POOL_JOB) lint $$@ $$(LINT_KB) -- $$(call VERILATOR_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
 
 lint-slang-sim-$(1):
-	$$(POOL_RUN) lint $$@ $$(LINT_KB) -- $$(call SLANG_LINT,$(1)) -f $$(call top_f,$(1))
+	$$(POOL_JOB) lint $$@ $$(LINT_KB) -- $$(call SLANG_LINT,$(1)) -f $$(call top_f,$(1))
 
 lint-slang-macro-$(1):
-	$$(POOL_RUN) lint $$@ $$(LINT_KB) -- $$(call SLANG_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
+	$$(POOL_JOB) lint $$@ $$(LINT_KB) -- $$(call SLANG_LINT,$(1)) $$(MACRO_BUILD) -f $$(call top_f,$(1))
 
 elab-$(1):
 	@mkdir -p $$(BUILD)/elab
-	$$(POOL_RUN) elab $$@ $$(ELAB_KB) -- $$(call ELAB_RUN,$(1),$$(call top_f,$(1))) 2>&1 | tee $$(BUILD)/elab/$(1).log
+	$$(POOL_JOB) elab $$@ $$(ELAB_KB) -- $$(call ELAB_RUN,$(1),$$(call top_f,$(1))) 2>&1 | tee $$(BUILD)/elab/$(1).log
 endef
 
 $(foreach top,$(TOPS),$(eval $(call lint_rules,$(top))))
 
 elab: $(ELAB_JOBS)
 elab:
-	@$(POOL_DONE) elab 0
+	@$(POOL_DONE) elab --expect $(words $(ELAB_JOBS))
 
 # tests
 

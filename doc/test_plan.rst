@@ -1011,10 +1011,13 @@ otherwise. Processor time is user and system time.
      - meter 209 s, parser 181 s, exact match 164 s, SALU 106 s, counter and
        egress admission 44 s each, ternary 27 s, ingress admission 19 s, the
        others 2 s each; the longest time limits go first and match this order
-   * - Mutant proof M11 (deparser)
-     - 522 s
-     - three of its five partitions ran Yosys's SAT step to its limit (about
-       50 s each) before k-induction proved them
+   * - Mutant proofs, two at once on four cores
+     - wall times: M54 1,133 s, M11 421 s and 651 s, M109 445 s, M70 180 s,
+       M52 99 s
+     - M54 spent 204 s cutting partitions and 808 s in k-induction on one
+       partition; three of M11's five partitions ran Yosys's SAT step to its
+       limit, about 50 s of processor time each, before k-induction proved
+       them (522 s of processor time in all)
 
 A run takes more processor time beside other work. The same tests took
 these times in the cost lists, measured on a quieter machine, and at load
@@ -1081,6 +1084,10 @@ clocks.
    * - Unit builds wait for one unit build, which puts the runtime in ccache
      - 24 s for every unit build that started beside the first
      - once
+   * - A mutant proof holds one core instead of two
+     - on two cores a proof left the second core idle (its processor time
+       was 0.8 to 1.4 times its wall time)
+     - a row runs beside it
    * - One pool for all targets, the costliest jobs first
      - each target ends on its longest jobs
      - the targets overlap
@@ -1985,10 +1992,11 @@ to the shortest test seen to kill each row.
 one simulator thread, and the simulator ends the run at the first error. A
 row is killed when its test fails at run time, by a check, an assertion or
 the bench's cycle watchdog. A build error or a wall-clock time-out is not a
-kill. Rows run side by side as far as the cores the process may use and the
-memory free at the start allow, with one core and 3 GB for a top-level test,
-one core and 1 GB for a unit bench and two cores and 4 GB for a proof, and
-the proofs and top-level rows start first.
+kill. Rows run side by side in the job pool (see CI run time), with one core
+each and 1.5 GB for a top-level test, 1 GB for a unit bench and 4 GB for a
+proof, and the proofs and top-level rows start first, the top-level rows by
+the cost of their tests. A proof lets eqy run two strategies at a time, but
+its processor time was 0.8 to 1.4 times its wall time, so it holds one core.
 
 Rows that cannot change the design are listed in
 ``dv/mutants/equivalent.tsv`` with the argument, the module that is proved

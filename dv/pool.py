@@ -8,7 +8,7 @@ slot runs its own children without asking again.
 
   pool.py run TARGET NAME KB [--cores N] -- COMMAND...   one job, its span recorded
   pool.py shell TARGET NAME KB SHELL ARGS...             the same, as make's SHELL
-  pool.py done TARGET STATUS                            the target's time line
+  pool.py done TARGET [STATUS] [--expect N]            the target's time and result
   pool.py order < WORDS                                 names, the highest cost first
 """
 import argparse
@@ -225,18 +225,31 @@ def run(args):
         status = child.wait()
         end = time.time()
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    status = status if status >= 0 else 128 - status
     if not nested:
         record(args.target, args.name, start, end, usage.ru_utime + usage.ru_stime,
                usage.ru_maxrss, status)
-    return status if status >= 0 else 128 - status
+    if status and args.keep_going:
+        print(f"pool: {args.target} job {args.name} failed, exit status {status}", flush=True)
+        return 0
+    return status
 
 
 def done(args):
     """The target's time: from the start of its first job to the end of its last, and the
-    summary's own time from --since. In a pool the summary may run long after the jobs."""
+    summary's own time from --since. In a pool the summary may run long after the jobs.
+    Without a status given, the target fails when a job failed or fewer than --expect ran."""
     path = pool_dir() / "spans" / args.target
     lines = path.read_text().splitlines() if path.exists() else []
     rows = [line.split() for line in lines]
+    if args.status is None:
+        failed = sorted({r[0] for r in rows if r[5] != "0"})
+        for name in failed:
+            print(f"FAIL  {args.target}: {name}")
+        ran = len({r[0] for r in rows})
+        if ran < args.expect:
+            print(f"FAIL  {args.target}: {ran} of {args.expect} jobs ran")
+        args.status = 1 if failed or ran < args.expect else 0
     now = time.time()
     start = min((float(r[1]) for r in rows), default=now)
     end = max((float(r[2]) for r in rows), default=now)
@@ -248,7 +261,7 @@ def done(args):
             f"exit status {args.status}")
     (pool_dir() / f"{args.target}.status").write_text(f"{args.status}\n{line}\n")
     print(f"pool: {line}")
-    return 0
+    return args.status
 
 
 def order(_args):
@@ -274,6 +287,8 @@ def main():
     one.add_argument("--cores", type=int, default=1)
     one.add_argument("--share", action="store_true",
                      help="the command takes the cores and memory of its own jobs (Share)")
+    one.add_argument("--keep-going", action="store_true",
+                     help="exit 0 whatever the command's status, which the span keeps")
     # make's SHELL for the recipe lines of a target: each line is a job
     line = sub.add_parser("shell")
     line.add_argument("target")
@@ -281,7 +296,8 @@ def main():
     line.add_argument("kb", type=int)
     end = sub.add_parser("done")
     end.add_argument("target")
-    end.add_argument("status", type=int)
+    end.add_argument("status", type=int, nargs="?")
+    end.add_argument("--expect", type=int, default=0, help="jobs the target must have run")
     end.add_argument("--since", type=float, help="start of the summary, in seconds since 1970")
     sub.add_parser("order")
     # the command is everything after '--' (run) or after the memory (shell)
@@ -298,6 +314,7 @@ def main():
     if args.verb == "shell":
         args.cores = 1
         args.share = False
+        args.keep_going = False
         return run(args)
     return {"run": run, "done": done, "order": order}[args.verb](args)
 

@@ -96,6 +96,8 @@ $(COV_DIR)/%: VL_COV_RUN = +verilator+coverage+file+$(@:.rc=.dat)
 
 .PHONY: vl-test vl-build vl-force vl-test-cost
 
+# A build that fails leaves no binary, so each of its runs fails with a note, and the
+# other targets of the pool go on.
 # Verilator only writes the C++ and the make files here (its own make is replaced by true),
 # and this make then compiles them in its own job slots. A block is verilated without the
 # testbench's packages and classes, which it never uses but would otherwise compile again.
@@ -104,7 +106,7 @@ VL_TB_ONLY := \,^dv/(model|tb)/,d; \,^dv/tests/.*\.(sv|c)$$,{\,/pzl_test_peek\.s
 
 define vl_build_recipe
 @mkdir -p $(@D)
-@rm -f $(@D)/build.time
+@rm -f $(@D)/build.time $(@D)/sim
 @echo "build $*"
 @{ MAKE=true $(TIMER) -a -o $(@D)/build.time -f 'verilated $* in %e s, %U s of CPU, %M kB peak' \
   $(VERILATOR) $(VL_FLAGS) $(VL_FLOW_FLAGS) --Mdir $(@D) $(VL_ARGS.$*) && \
@@ -115,8 +117,8 @@ define vl_build_recipe
   $(MAKE) --no-print-directory -C $(@D) -f Vsim_hier.mk hier_build $(call vl_make_flags,$*); else \
   MAKEFILES=$(VL_TEST_MK) $(TIMER) -a -o $(@D)/build.time -f 'compiled in %e s, %U s of CPU, %M kB peak' \
   $(MAKE) --no-print-directory -C $(@D) -f Vsim.mk $(call vl_make_flags,$*); fi; } > $(@D)/build.log 2>&1 \
-  || { grep -m 5 '%Error' $(@D)/build.log; echo "build $*: failed, see $(@D)/build.log"; exit 1; }
-@cat $(@D)/build.time
+  || { grep -m 5 '%Error' $(@D)/build.log; echo "build $*: failed, see $(@D)/build.log"; rm -f $(@D)/sim; }
+@cat $(@D)/build.time 2>/dev/null || true
 endef
 
 VL_BUILD_INPUTS := $(BUILD)/vl_hier.vlt $(BUILD)/vl_hier_params.sv
@@ -153,6 +155,8 @@ define vl_run_recipe
 @mkdir -p $(@D)
 @rm -f $@ $(@:.rc=.log) $(@:.rc=.time) $(@:.rc=.dat)
 @test -z "$(call vl_unmapped,$*)" || { echo "$*: no Verilator mapping of $(call vl_unmapped,$*)" \
+  > $(@:.rc=.log); echo 2 > $@; exit 0; }
+@test -x $(@D)/../bin/$(call vl_build,$*)/sim || { echo "$*: no binary, the build $(call vl_build,$*) failed" \
   > $(@:.rc=.log); echo 2 > $@; exit 0; }
 @echo "$(2): run $*"
 @rc=0; $(POOL_RUN) $(2) $* $(call vl_kb,$*) -- $(TIMER) -f '%e %U %S %M' -o $(@:.rc=.time) timeout $(VL_TEST_TIMEOUT) \
@@ -217,6 +221,8 @@ vl_jobs = $(call pool_sorted,$(foreach b,$(vl_needed),$(1)/bin/$(b)/sim=$(call v
 
 VL_BUILD_SIMS = $(vl_needed:%=$(VL_DIR)/bin/%/sim)
 vl-build: $$(VL_BUILD_SIMS)
+vl-build:
+	@for sim in $(VL_BUILD_SIMS); do test -x $$sim || { echo "vl-build: $$sim was not built"; exit 1; }; done
 
 vl-test: $$(call vl_jobs,$$(VL_DIR))
 vl-test:

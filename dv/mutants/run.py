@@ -46,9 +46,11 @@ OPEN = "known open"
 
 # Memory of one job in GB and the cores it keeps busy. A top-level run with the
 # simulator's code built on its one thread peaked at 0.9 GB (1.6 to 3.0 GB with its
-# build thread), a unit bench below 1 GB, and a proof runs two eqy jobs at a time.
+# build thread), and a unit bench below 1 GB. A proof lets eqy run two strategies at a
+# time, but its processor time came to 0.8 to 1.4 times its wall time (six rows, two
+# at a time on four cores), so it holds one core and a row can run beside it.
 NEEDS = {
-    "proof": (4.0, 2),
+    "proof": (4.0, 1),
     "top": (1.5, 1),
     "unit": (1.0, 1),
 }
