@@ -1011,19 +1011,22 @@ otherwise. Processor time is user and system time.
      - meter 209 s, parser 181 s, exact match 164 s, SALU 106 s, counter and
        egress admission 44 s each, ternary 27 s, ingress admission 19 s, the
        others 2 s each; the longest time limits go first and match this order
-   * - Mutant proofs, two at once on four cores
-     - wall times: M54 1,133 s, M11 421 s and 651 s, M109 445 s, M70 180 s,
-       M52 99 s
-     - M54 spent 204 s cutting partitions and 808 s in k-induction on one
+   * - The eight mutant proofs, two at once on four cores
+     - 4,031 s in all; wall times: M54 1,133 s, M92 862 s, M102 776 s, M11
+       651 s, M109 445 s, M46 353 s, M70 180 s, M52 99 s
+     - each proof's processor time was 0.8 to 1.4 times its wall time; M54
+       spent 204 s cutting partitions and 808 s in k-induction on one
        partition; three of M11's five partitions ran Yosys's SAT step to its
-       limit, about 50 s of processor time each, before k-induction proved
-       them (522 s of processor time in all)
+       limit, about 50 s each, before k-induction proved them
 
 A run takes more processor time beside other work. The same tests took
 these times in the cost lists, measured on a quieter machine, and at load
 averages of 10 to 16. In the eight-core CI run the top-level tests took about
 three times their cost-list time in wall time, which is this effect together
-with the simulator's second thread, which then has no idle core.
+with the simulator's second thread, which then has no idle core. Four copies
+of ``top_short`` (one thread each, pinned to four cores) took 120 to 136 s of
+processor time each, and one copy alone on one of those cores 112 s, both at
+a load average of about 20.
 
 .. list-table::
    :header-rows: 1
@@ -1096,6 +1099,68 @@ Simulator settings that did not pay: its checks off (133 s against 137 s
 for ``top_short``), its cache (above), and its batch mode, whose rows share
 only the reading of the sources. No CI length was shortened, so every test of
 the CI list runs as before.
+
+Estimate
+--------
+
+The whole CI has not been run with these changes. The estimate below takes
+the last runs and removes the measured savings, scaled to the processor time
+of the parts they touch. On two cores a target's wall time is half its
+processor time. The eight proofs of the mutant table took most of the last
+two-core mutant run, one at a time on both cores with the second core idle,
+and now run one core each beside the other rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 48 24
+
+   * - Target
+     - Last two-core run
+     - Change
+     - Estimate, two cores
+   * - lint, elab
+     - 213 s
+     -
+     - 213 s
+   * - test
+     - 1,404 s
+     - 15 short tests, a fifth of their 977 s of processor time
+     - 1,306 s
+   * - coverage
+     - 2,715 s
+     - runs 11.5 % of about 2,900 s, builds 4 % of about 1,100 s more,
+       the runtime compiled once
+     - 2,560 s
+   * - formal
+     - 240 s
+     -
+     - 240 s
+   * - mutants
+     - 1,523 s
+     - proofs one core each beside the rows, top-level rows 23 % of about
+       1,000 s
+     - 800 to 1,000 s
+   * - all
+     - 6,095 s
+     - targets overlap, no idle core at each target's end
+     - 5,050 to 5,350 s (84 to 89 minutes)
+
+On eight cores the targets of the last run (3,638 s) each took 1.9 to 2.9
+times the processor time of the same target on two cores, shared among
+eight cores. Every run takes more processor time beside seven others, and
+part of the rest is each target's end, where fewer jobs than cores were left,
+such as the mutant run, whose proofs each held two cores for one core's work.
+The pool removes those ends, and the changes remove about 740 s of two-core
+processor time. The estimate for eight cores
+is 2,600 to 3,300 s (43 to 55 minutes): the low figure if the whole work runs
+at 2.0 times its two-core processor time, the high one at 2.5. The critical
+path of the pool, the top-level Verilator build and then the Verilator run of
+``top_reset_traffic_ci``, is about 1,300 s, so the eight-core time is set by
+the total work and its slowdown beside other runs, not by one long job. The
+largest parts left are the Verilator runs of the top-level tests, the
+top-level tests in the simulator, the proof of M54 (over 800 s of k-induction
+on one partition) and the initialization at the start of every top-level
+test, 8,263 clocks, which is most of a short test in either simulator.
 
 Cost of a top-level test
 ========================
