@@ -29,7 +29,7 @@ include dv/tests.mk
 # Make runs as many jobs as the cores this process may use, and dv/pool.py starts each
 # job only when the memory it is expected to need fits beside that of the running jobs,
 # within the memory free when make started. Targets given together share one pool, the
-# costliest jobs first, and each prints its time when its last job ends.
+# costliest jobs first.
 POOL_GOALS := lint elab test regress coverage vl-test vl-build formal mutants
 CI_GOALS := lint elab test coverage formal mutants
 POOL_GIVEN := $(filter $(CI_GOALS),$(MAKECMDGOALS))
