@@ -1158,9 +1158,11 @@ path of the pool, the top-level Verilator build and then the Verilator run of
 ``top_reset_traffic_ci``, is about 1,300 s, so the eight-core time is set by
 the total work and its slowdown beside other runs, not by one long job. The
 largest parts left are the Verilator runs of the top-level tests, the
-top-level tests in the simulator, the proof of M54 (over 800 s of k-induction
-on one partition) and the initialization at the start of every top-level
-test, 8,263 clocks, which is most of a short test in either simulator.
+top-level tests in the simulator, the proofs of M54 (over 800 s of
+k-induction on one partition), M92 and M102 (258 and 1,427 partitions, one
+per register bit, each started apart), and the initialization at the start of
+every top-level test, 8,263 clocks, which is most of a short test in either
+simulator.
 
 Cost of a top-level test
 ========================
