@@ -63,9 +63,9 @@ class Ledger:
         handle.seek(0)
         entries = []
         for line in handle.read().splitlines():
-            pid, tag, kb = line.split()
-            if alive(int(pid)):
-                entries.append((int(pid), tag, int(kb)))
+            words = line.split()
+            if len(words) == 3 and alive(int(words[0])):
+                entries.append((int(words[0]), words[1], int(words[2])))
         return entries
 
     def _write(self, handle, entries):
