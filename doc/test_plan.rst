@@ -1813,15 +1813,17 @@ calls rather than inlining them, and has its own main
 blocks run, because the final block of each separately built block deletes
 that block's model and its counters.
 
-Builds and runs share the job slots of one make. As in ``make test``, there
-are as many slots as cores the process may use, fewer where the memory free
-at the start cannot hold 1.2 GB for each (``VL_JOB_KB``). The top-level
-builds start first. When both are asked for, the checker-bound top level is
+Builds and runs share the job pool (see CI run time). The top-level builds
+start first, and the egress and system builds follow the plain one, so that
+they can take its blocks from ccache (the egress build took 182 of its 194
+compiles from it). When both are asked for, the checker-bound top level is
 built after the plain one and takes from ccache the blocks that carry no
-checker. A unit bench runs for seconds, so its
-evaluation code is compiled without optimization, except in the parser and
-exact-match benches (``VL_OPT_TESTS``), whose runs would then take several
-times as long. The C++ files are cut at 50,000 statements (``VL_SPLIT``),
+checker. The unit builds follow one unit build, which puts the Verilator
+runtime in ccache. The evaluation code of the top level is compiled at
+``-O2``. A unit bench runs for seconds, so its evaluation code is compiled
+without optimization, except in the parser and exact-match benches
+(``VL_OPT_TESTS``, at ``-O1``), whose runs would then take several times as
+long. The C++ files are cut at 50,000 statements (``VL_SPLIT``),
 because every file costs the compiler about half a second before its first
 line. The test sequences of the top level (the files of ``pzl_test`` other
 than its classes) run once and are compiled without optimization
