@@ -1230,64 +1230,266 @@ of ``make run-one``.
      - the bound checkers raise a run's memory and time by about 70 %
        (``top_l2l3``: 3.9 GB and 98 s against 6.6 GB and 174 s)
 
-CI time on two cores
-====================
+CI run time
+===========
 
-On two cores every target of ``.ci/run`` keeps both cores busy from its start
-to its end, so its wall time is about half the processor time of its builds
-and runs. The coverage run is the largest part. CI starts from a clean clone
-with an empty ccache, so the coverage run compiles the top level and 22 unit
-benches in full, and ccache serves only the Verilator runtime, which every
-build shares, and the blocks that a second top-level build has in common with
-the first. A cold ccache cost no measurable time: the control unit's bench
-took 57 s of processor time with ccache and 59 s without it.
+``.ci/run`` runs the test command once, and its six targets share one pool of
+jobs (``dv/pool.py``). Make runs as many jobs at once as the cores the process
+may use. A job starts only when the memory it is expected to need fits beside
+that of the running jobs, within the memory free when make started, less
+1 GB. A test is expected to need its peak in ``dv/test_cost.txt`` or
+``dv/vl_test_cost.txt`` and a fifth more, a top-level Verilator build 2.4 GB,
+a unit build 1.2 GB, a lint job 2.5 GB, a formal job its own figure and a
+mutant row 1.5 GB (top level), 1 GB (unit bench) or 4 GB (proof). The jobs of
+all six targets start in one order, the costliest first by the processor time
+of their last run. A Verilator build counts as its estimate plus the longest
+run that waits on it, so the top-level build starts first. The formal and
+mutant runners are one job each, and each job that they start takes a further
+slot from make. The targets therefore overlap, and no target ends with a few
+long jobs on an otherwise idle machine. Each target's summary follows the last
+job of the pool and gives the target's wall time, from the start of its first
+job to the end of its last plus the summary itself, and the processor time of
+its jobs. ``.ci/run`` repeats these lines.
 
-The compiler's share was cut by the two build settings given under Coverage.
-Each build below is one that ``make coverage`` makes, each from an empty
-ccache, on the shared eight-core machine at loads of 7 to 24. The unit benches
-of both settings were built in the same half hour, one build at a time each.
-Processor time is user and system time for the top level and user time for the
-unit benches.
+Where the time goes
+-------------------
+
+The last runs of the whole CI took these times. On two cores every target
+kept both cores busy, so its processor time was about twice its wall time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 56
+
+   * - Target
+     - Two cores
+     - Eight cores
+     - Largest parts
+   * - lint
+     - 206 s
+     - 109 s
+     - four Verilator runs with ``-Wall`` of about 2 minutes each
+   * - elab
+     - 7 s
+     - 8 s
+     -
+   * - test
+     - 1,404 s
+     - 1,013 s
+     - 37 top-level tests, each at least the 8,263 clocks of initialization;
+       ``top_reset_traffic_ci`` took 816 s on eight cores
+   * - coverage
+     - 2,715 s
+     - 1,662 s
+     - three top-level builds, 22 unit builds, 34 top-level runs
+   * - formal
+     - 240 s
+     - 130 s
+     - the meter, parser and exact-match jobs
+   * - mutants
+     - 1,523 s
+     - 716 s
+     - 23 top-level rows and 8 proofs
+
+The parts below were measured one run at a time or in pairs, on the shared
+eight-core machine at load averages of 7 to 19 unless a figure says
+otherwise. Processor time is user and system time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 18 30
+
+   * - Part
+     - Processor time
+     - Note
+   * - Simulator, top-level test, reading to the start of the run
+     - 2.5 s
+     - 0.35 GB; ``top_short`` at a load of 0.2
+   * - Simulator, the thread that compiles the design again at higher levels
+       during the run
+     - 34 s of 81 s (``top_short``, load 0.2), 45 s of 114 s, 54 s of 187 s
+       (``top_throughput``)
+     - the run's peak memory is 1.74 GB with the thread and 0.91 GB without
+   * - Simulator, ``top_short`` with the simulator's cache filled by an
+       earlier run
+     - 107 s against 113 s
+     - the reading took 0.16 s instead of 2.5 s; the compile thread took
+       44 s against 45 s, so the cache keeps only the reading
+   * - Verilator top-level build, empty ccache, two jobs
+     - 988 s
+     - 1.39 GB
+   * - Verilator egress bench build, every block from ccache
+     - 403 s
+     - its test module holds the sequences of every ingress test, 8.2 MB of
+       its 20.5 MB of C++
+   * - Verilator runtime, compiled by a unit build without ccache
+     - 24 s
+     - the same in every unit build; a top-level build compiles its own
+   * - Unit build of ``csr`` (runtime compiled), of ``digest`` (runtime from
+       ccache)
+     - 70 s, 29 s
+     - 0.35 GB
+   * - Verilator run of ``top_short`` with coverage
+     - 102 s
+     - stage blocks 62 %, of which assertion sampling 20 %; the calls
+       between blocks 12 %; parser engines 16 % (sampled profile)
+   * - Formal jobs, three at once
+     - 863 s in all
+     - meter 209 s, parser 181 s, exact match 164 s, SALU 106 s, counter and
+       egress admission 44 s each, ternary 27 s, ingress admission 19 s, the
+       others 2 s each; the longest time limits go first and match this order
+   * - The eight mutant proofs, two at once on four cores
+     - 4,031 s in all; wall times: M54 1,133 s, M92 862 s, M102 776 s, M11
+       651 s, M109 445 s, M46 353 s, M70 180 s, M52 99 s
+     - each proof's processor time was 0.8 to 1.4 times its wall time; M54
+       spent 204 s cutting partitions and 808 s in k-induction on one
+       partition; three of M11's five partitions ran Yosys's SAT step to its
+       limit, about 50 s each, before k-induction proved them
+
+A run takes more processor time beside other work. The same tests took
+these times in the cost lists, measured on a quieter machine, and at load
+averages of 10 to 16. In the eight-core CI run the top-level tests took about
+three times their cost-list time in wall time, which is this effect together
+with the simulator's second thread, which then has no idle core. Four copies
+of ``top_short`` (one thread each, pinned to four cores) took 120 to 136 s of
+processor time each, and one copy alone on one of those cores 112 s, both at
+a load average of about 20.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Build
-     - Files cut at 5,000 statements, tests optimized
-     - New settings
-     - Saved
-   * - Top level (``make coverage``)
-     - 838 s, 1.85 GB
-     - 578 s, 1.38 GB
-     - 260 s
-   * - 22 unit benches
-     - 1,158 s
-     - 810 s
-     - 348 s
+   * - Run
+     - Cost list
+     - Loaded machine
+     - Ratio
+   * - ``top_table_bounds``
+     - 66 s
+     - 200 s
+     - 3.0
+   * - ``top_reset_traffic_ci``
+     - 237 s
+     - 745 s
+     - 3.1
+   * - ``top_throughput``
+     - 80 s
+     - 189 s
+     - 2.4
+   * - ``top_short`` in Verilator
+     - 45 s
+     - 102 s
+     - 2.3
 
-The runs take the same time. ``top_short`` took 65 s of processor time in the
-old top-level build and 63 s in the new one, and ``top_errors_ci`` took 417 s
-with its test sequences optimized and 404 s without, each pair run side by
-side. Both tests wrote the same coverage data, all 1,510 points with the same
-counts, from either build. The parser bench keeps its optimized build:
-unoptimized, the build took 101 s less and the run was stopped after 113 s,
-against 17 s optimized.
+Changes and their savings
+-------------------------
 
-The last two-core run took 5,771 s, of which the coverage run took 2,896 s.
-Half the 608 s of processor time saved gives an estimate of 2,590 s for the
-coverage run and 5,470 s (91 minutes) for the whole run, with ``make test``,
-``make formal`` and ``make mutants`` as they were. The egress top level and
-the system test add two top-level builds, which the same settings make about
-a third cheaper.
+Each pair below ran side by side, so both runs saw the same load. Every run
+of a pair passed, or was killed by the same error, in the same number of
+clocks.
 
-With the egress, a run beside other work took 7,848 s. With the CI variants
-of ``top_reset_traffic``, ``top_errors``, ``top_parser_rewrite`` and
-``top_random_program`` shortened and Verilator's lint run without its
-data-flow optimization, a clean clone under ``taskset -c 0,1`` with nothing
-else on the machine took 6,095 s: lint 206 s, elab 7 s, test 1,404 s,
-coverage 2,715 s, formal 240 s and mutants 1,523 s. The two runs are not
-compared target by target, because the first shared the machine.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Change
+     - Before
+     - After
+   * - Mutant runs build the simulator's code on the simulation thread
+       alone (Tools, section Simulation)
+     - M64 (``top_table_bounds``): 163 s, 1.90 GB; M87: 5.5 s
+     - 126 s, 0.91 GB; 4.7 s
+   * - The same for tests of at most 17,000 clocks and 90 s in
+       ``dv/test_cost.txt`` (15 tests of the CI list)
+     - ``top_short`` 113 s (not side by side), ``top_l2l3_ci`` 134 s,
+       ``top_ternary_commit`` 161 s
+     - 84 s, 112 s, 127 s
+   * - Not taken: the same for longer tests
+     - ``top_table_bounds`` 200 s, ``top_throughput`` 189 s,
+       ``top_reset_traffic_ci`` 745 s
+     - 193 s, 318 s, 959 s
+   * - Verilator's evaluation code of the top level at ``-O2`` instead of
+       ``-O1`` (``VL_OPT``)
+     - build 988 s; ``top_short`` 102 s, ``top_l2l3_ci`` 120 s
+     - build 1,028 s; 92 s, 105 s, with coverage data equal byte for byte
+   * - Unit builds wait for one unit build, which puts the runtime in ccache
+     - 24 s for every unit build that started beside the first
+     - once
+   * - A mutant proof holds one core instead of two
+     - on two cores a proof left the second core idle (its processor time
+       was 0.8 to 1.4 times its wall time)
+     - a row runs beside it
+   * - One pool for all targets, the costliest jobs first
+     - each target ends on its longest jobs
+     - the targets overlap
+
+Simulator settings that did not pay: its checks off (133 s against 137 s
+for ``top_short``), its cache (above), and its batch mode, whose rows share
+only the reading of the sources. No CI length was shortened, so every test of
+the CI list runs as before.
+
+Estimate
+--------
+
+The whole CI has not been run with these changes. The estimate below takes
+the last runs and removes the measured savings, scaled to the processor time
+of the parts they touch. On two cores a target's wall time is half its
+processor time. The eight proofs of the mutant table took most of the last
+two-core mutant run, one at a time on both cores with the second core idle,
+and now run one core each beside the other rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 48 24
+
+   * - Target
+     - Last two-core run
+     - Change
+     - Estimate, two cores
+   * - lint, elab
+     - 213 s
+     -
+     - 213 s
+   * - test
+     - 1,404 s
+     - 15 short tests, a fifth of their 977 s of processor time
+     - 1,306 s
+   * - coverage
+     - 2,715 s
+     - runs 11.5 % of about 2,900 s, builds 4 % of about 1,100 s more,
+       the runtime compiled once
+     - 2,560 s
+   * - formal
+     - 240 s
+     -
+     - 240 s
+   * - mutants
+     - 1,523 s
+     - proofs one core each beside the rows, top-level rows 23 % of about
+       1,000 s
+     - 800 to 1,000 s
+   * - all
+     - 6,095 s
+     - targets overlap, no idle core at each target's end
+     - 5,050 to 5,350 s (84 to 89 minutes)
+
+On eight cores the targets of the last run (3,638 s) each took 1.9 to 2.9
+times the processor time of the same target on two cores, shared among
+eight cores. Every run takes more processor time beside seven others, and
+part of the rest is each target's end, where fewer jobs than cores were left,
+such as the mutant run, whose proofs each held two cores for one core's work.
+The pool removes those ends, and the changes remove about 740 s of two-core
+processor time. The estimate for eight cores
+is 2,600 to 3,300 s (43 to 55 minutes): the low figure if the whole work runs
+at 2.0 times its two-core processor time, the high one at 2.5. The critical
+path of the pool, the top-level Verilator build and then the Verilator run of
+``top_reset_traffic_ci``, is about 1,300 s, so the eight-core time is set by
+the total work and its slowdown beside other runs, not by one long job. The
+largest parts left are the Verilator runs of the top-level tests, the
+top-level tests in the simulator, the proofs of M54 (over 800 s of
+k-induction on one partition), M92 and M102 (258 and 1,427 partitions, one
+per register bit, each started apart), and the initialization at the start of
+every top-level test, 8,263 clocks, which is most of a short test in either
+simulator.
 
 Cost of a top-level test
 ========================
@@ -1964,15 +2166,17 @@ calls rather than inlining them, and has its own main
 blocks run, because the final block of each separately built block deletes
 that block's model and its counters.
 
-Builds and runs share the job slots of one make. As in ``make test``, there
-are as many slots as cores the process may use, fewer where the memory free
-at the start cannot hold 1.2 GB for each (``VL_JOB_KB``). The top-level
-builds start first. When both are asked for, the checker-bound top level is
+Builds and runs share the job pool (see CI run time). The top-level builds
+start first, and the egress and system builds follow the plain one, so that
+they can take its blocks from ccache (the egress build took 182 of its 194
+compiles from it). When both are asked for, the checker-bound top level is
 built after the plain one and takes from ccache the blocks that carry no
-checker. A unit bench runs for seconds, so its
-evaluation code is compiled without optimization, except in the parser and
-exact-match benches (``VL_OPT_TESTS``), whose runs would then take several
-times as long. The C++ files are cut at 50,000 statements (``VL_SPLIT``),
+checker. The unit builds follow one unit build, which puts the Verilator
+runtime in ccache. The evaluation code of the top level is compiled at
+``-O2``. A unit bench runs for seconds, so its evaluation code is compiled
+without optimization, except in the parser and exact-match benches
+(``VL_OPT_TESTS``, at ``-O1``), whose runs would then take several times as
+long. The C++ files are cut at 50,000 statements (``VL_SPLIT``),
 because every file costs the compiler about half a second before its first
 line. The test sequences of the top level (the files of ``pzl_test`` other
 than its classes) run once and are compiled without optimization
@@ -2232,10 +2436,11 @@ to the shortest test seen to kill each row.
 one simulator thread, and the simulator ends the run at the first error. A
 row is killed when its test fails at run time, by a check, an assertion or
 the bench's cycle watchdog. A build error or a wall-clock time-out is not a
-kill. Rows run side by side as far as the cores the process may use and the
-memory free at the start allow, with one core and 3 GB for a top-level test,
-one core and 1 GB for a unit bench and two cores and 4 GB for a proof, and
-the proofs and top-level rows start first.
+kill. Rows run side by side in the job pool (see CI run time), with one core
+each and 1.5 GB for a top-level test, 1 GB for a unit bench and 4 GB for a
+proof, and the proofs and top-level rows start first, the top-level rows by
+the cost of their tests. A proof lets eqy run two strategies at a time, but
+its processor time was 0.8 to 1.4 times its wall time, so it holds one core.
 
 Rows that cannot change the design are listed in
 ``dv/mutants/equivalent.tsv`` with the argument, the module that is proved

@@ -89,14 +89,18 @@ tool of each step.
 make lint elab test coverage formal mutants
 ```
 
-This is the test command. `.ci/run` installs what it needs, runs these targets
-in turn and prints the cores, free memory and load of the machine and the time
-of each target. Outside CI, `make regress` runs every test, `make vl-test` the
-tests in Verilator, `make synth` and `make synth-unit U=module` synthesis with
-equivalence proofs, `make boundary-timing` the stage-to-stage path, `make pnr`
-and `make pnr-UNIT` the layout of the units in `syn/units`, and `make gate` and
-`make gate-top` the netlists in simulation. The sign-off record says what each
-target checks and when it fails.
+This is the test command. `.ci/run` installs what it needs and runs it,
+printing the cores, free memory and load of the machine. Targets given
+together share one pool of jobs: as many at once as the cores this process
+may use, each started when the memory it is expected to need is free, the
+costliest first across the targets. Each target prints its wall time from its
+first job to its end and its processor time. Outside CI, `make regress` runs
+every test, `make vl-test` the tests in Verilator, `make synth` and
+`make synth-unit U=module` synthesis with equivalence proofs,
+`make boundary-timing` the stage-to-stage path, `make pnr` and `make pnr-UNIT`
+the layout of the units in `syn/units`, and `make gate` and `make gate-top`
+the netlists in simulation. The sign-off record says what each target checks
+and when it fails.
 
 ## Measured results
 
