@@ -393,9 +393,9 @@ GATE_NETLIST_MADE_BY := $(BUILD)/pnr/pzl_ingress_egress/equiv.done
 endif
 GATE_BUILT ?= $(call pnr_params,pzl_ingress_egress)
 else
-GATE_TOP_TEST ?= top_l2l3
-# stage 2 holds the IPv4 route table of top_l2l3
-GATE_STAGE ?= 2
+GATE_TOP_TEST ?= top_l2l3_ci
+# stage 5 holds the ECMP selector of the L2/L3 program
+GATE_STAGE ?= 5
 GATE_MODULE ?= pzl_stage
 GATE_INSTANCE ?= u_stage
 GATE_PATH ?= u_core.g_stage[$(GATE_STAGE)].$(GATE_INSTANCE)
