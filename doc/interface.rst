@@ -10,7 +10,8 @@ digest records leave on an AXI4-Stream port. Software programs the block
 through one AXI4-Lite slave. An egress block built from the same pipeline
 follows the TM, and section `Egress pipeline`_ gives what differs in it.
 Everywhere else, "the block" is the ingress block, ``pzl_top``. This
-document specifies release 1.1 of the blocks.
+document specifies release 1.2 of the blocks, which adds the selector match
+kind.
 
 The block has one clock, ``i_clk`` (360 MHz), and one synchronous reset,
 ``i_rst_n``, asserted low. Every port is sampled and driven on the rising
