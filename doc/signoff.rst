@@ -2,9 +2,10 @@
 Sign-off
 ========
 
-Release 1.1 contains the ingress block of release 1.0 and the egress block
-built from the same units. Every feature of the first release in the
-requirements and the egress pipeline are in the RTL. No known data corruption
+Release 1.2 contains the ingress and egress blocks of release 1.1 with the
+selector match kind in every stage of both. Every feature of the first
+release in the requirements, the egress pipeline and resilient ECMP and LAG
+selection are in the RTL. No known data corruption
 or hang remains open, and no test is listed as failing in
 ``dv/known_failing.txt`` or ``dv/vl_known_failing.txt``. This document gives
 the figures that each sign-off step measured, the RTL that it ran on and what
@@ -27,13 +28,13 @@ only where the sections below say.
      - Result
    * - CI
      - ``make lint elab test coverage formal mutants`` (``.ci/run``)
-     - a clean clone of commit 11e1058 on two cores, and eight cores at the
-       landing of commit d8af527, the previous landing
-     - passed on both, within the two-core budget
+     - a clean clone of commit a78c502 on eight cores (see `CI runs`_)
+     - lint, elab, test (74 passed) and formal (13 of 13) passed; coverage
+       and mutants were still running after 45 minutes
    * - Full test list
      - ``make regress``
-     - in parts on the current RTL (see `Full test list`_)
-     - 162 of 162 passed
+     - not in full on the current RTL (see `Full test list`_)
+     - every test run on it passed
    * - Synthesis
      - ``make synth``, ``make synth-unit``
      - see `Synthesis`_
@@ -48,14 +49,12 @@ only where the sections below say.
      - every run passes
    * - Gate level, one netlist in a top-level test
      - ``make gate-top``
-     - the stage netlist on release 1.0 and the two admission netlists (see
-       `Gate level`_)
+     - the stage netlist with the selector and the egress admission netlist
+       (see `Gate level`_)
      - every run passes
 
-Two gate-level runs are missing. The stage netlist has not run in a top-level
-test of release 1.1, because the stage step of ``make synth`` was not run
-again (the stage RTL is unchanged). The whole block at gate level, about 18
-million cells, has not been simulated.
+The whole block at gate level, about 18 million cells, has not been
+simulated.
 
 Make targets
 ============
@@ -215,22 +214,35 @@ and the requirements aim at half an hour. It is 105 minutes on two cores.
      - Make target
    * - Eight cores
      - 45 minutes
-     - Met. The run at the landing of commit d8af527 passed in 32 minutes
-       (1,896 s), and its split by target is not on record. The CI variants
-       have been shortened since. Release 1.0 took 35 minutes (2,084 s).
+     - Missed. A clean clone of commit a78c502, run as CI runs it (empty
+       ``HOME``, eight cores) from 04:42, passed its test target (74 of 74)
+       in 33 minutes and formal (13 of 13 proved, 1,342 s of processor time)
+       beside it. After 45 minutes coverage had passed its unit runs and was
+       building the top level, and 21 of the 118 mutant rows had ended (13
+       killed, 8 proved equivalent). The whole run had not ended when this
+       record was written. Gate-level and layout runs of other work shared
+       the machine for its first minutes. The run of release 1.1 took 61
+       minutes (3,638 s), and the run at the landing of commit d8af527 32
+       minutes.
      - ``.ci/run``
    * - Two cores
      - 105 minutes
-     - Met. 102 minutes (6,095 s) from a clean clone of commit 11e1058 under
+     - Not measured on release 1.2. Release 1.1: 102 minutes (6,095 s) from a clean clone of commit 11e1058 under
        ``taskset -c 0,1`` with an empty ``HOME`` and nothing else running.
        An earlier run of commit 23037e6, beside other work and with longer CI
        variants, took 131 minutes. Release 1.0 took 96 minutes (5,771 s).
      - ``.ci/run`` under ``taskset -c 0,1``
 
-The eight-core run of 32 minutes does not reach the half-hour aim, and it was
-measured before the CI variants were shortened. The two-core run of commit
-11e1058 meets its budget with three minutes to spare. Its targets took the
-times below.
+The targets of the test command now share one pool of jobs (see the test
+plan, CI run time). A job that waits for memory holds its job slot, so in the
+run of commit a78c502 coverage started its top-level build only when the
+tests had ended, and the targets overlapped less than the pool intends. The
+selector added about 12,000 clocks to ``top_l2l3_ci`` and ``top_l2l3_ci_sva``
+(76 to 84 s of processor time in the simulator each, 46 to 140 s in
+Verilator), about 17,000 clocks to ``top_random_program_ci_s3``, the two
+``select`` benches (1 s each), one formal job (10 to 20 s) and ten mutant rows
+(3 s each on the selector bench, 72 to 278 s on ``top_l2l3_ci``). The
+two-core run of commit 11e1058, before the selector, took the times below.
 
 .. list-table::
    :header-rows: 1
@@ -260,6 +272,19 @@ times below.
 
 Full test list
 ==============
+
+``make regress`` was not run in full on the RTL of release 1.2. A run on
+commit bbc84fd, whose RTL is the current one, was stopped for time after 9 of
+its 166 tests, all of which passed: ``select``, ``select_s2``,
+``top_digest_head``, ``top_digest_head_sva``, ``top_egress_reset``,
+``top_egress_reset_2state``, ``top_held_release``, ``top_held_release_sva``
+and ``top_live_timing``. The full-list tests of the selector passed alone on
+the selector's RTL: ``top_l2l3`` (106,365 clocks, the 16K-bucket group and its
+rewrites), ``top_l2l3_s2`` (106,334 clocks), ``top_random_program_s1`` (95,084
+clocks, two selector stages) and ``top_live_timing``. The CI list passed in
+the CI run. The other tests of the full list, among them ``top_l2l3_sva``,
+``top_l2l3_s2_sva`` and the random program at seeds 12 to 14, were not run on
+the current RTL. The paragraphs below give the run of release 1.1.
 
 ``make regress`` ran on the current RTL in parts, from clean clones of
 commits 36b8bb9, 00bf622 and c9b7045, whose RTL and formal checkers are the
@@ -304,19 +329,27 @@ stage 0 has no dependency select at its entry.
      - Run
    * - Stage 0
      - ``make synth`` (stage step)
-     - 9.9
-     - from the RAM read-row register of a stateful ALU to its predicate
-       register. The stage-bus outputs keep 12.8 ps.
-     - 1,586,448
-     - 177,699
-     - commit 3481f4b
+     - 19
+     - from a tap register of the dependency delay line to a stage-bus
+       output
+     - 1,592,972
+     - 178,933
+     - commit da0e8a9
    * - Stages 1 to 11 (one netlist, the stage index a tied input)
      - ``make synth`` (stage-1 step)
-     - 9.2
-     - inside a stateful ALU. The stage-bus outputs keep 18.6 ps.
-     - 1,268,374
-     - 177,724
-     - commit 3481f4b
+     - 6.7
+     - from a request register of stateful ALU 0 to its predicate register
+     - 1,281,318
+     - 178,997
+     - commit da0e8a9
+   * - Selector alone
+     - ``make synth-unit U=pzl_select``
+     - 197
+     - from the window input to the row output, with the port budgets at
+       both ends; the slot register through a liveness select keeps 276 ps
+     - 5,128
+     - 213
+     - the selector's current RTL
    * - Parser engine
      - ``make synth``
      - 8
@@ -378,14 +411,21 @@ stage 0 has no dependency select at its entry.
 Every netlist of the table was proved equal to its RTL. The parser engine is
 proved at its default parameters only.
 
-The stage, parser engine and parse entry store rows come from one
+The two stage rows come from the stage steps of ``make synth`` on commit
+da0e8a9, whose stage RTL, with the selector, is the current one. Stages 1 to
+11 took 8 minutes of synthesis (735 s of processor time, 8.2 GB) and 23 of
+proof, and stage 0 7 minutes (686 s, 8.5 GB) and 17 of proof, each ending
+equivalent. The parser engine and parse entry store rows come from one
 ``make synth`` in a clean clone of commit 3481f4b, which ended with exit
 status 0 after 3,470 s with every step proved equal. The RTL of those units is
 unchanged since. The packages have gained the egress types and constants,
 which those units do not use. The two rest-of-top rows come from the
 ``pzl_top`` and ``pzl_egress_top`` steps of ``make synth`` on commit eca6156,
 whose RTL differs from the current RTL only in formatting and in assertions,
-which synthesis does not read. The rest of the ingress top gives the same cell
+which synthesis does not read. Since then the pipeline core derives its
+``ID`` from its direction, the dequeue record's kind of copy has the package's
+type and the admission unit's index names changed. These steps were not run
+again on that RTL. The rest of the ingress top gives the same cell
 and register counts as before the pipeline core was added. The ternary block
 alone ran on the RTL of release 1.0. The stateful ALU, meter and counter rows
 come from earlier runs of the same RTL of those units, made before the region
@@ -430,7 +470,9 @@ stands for the placed wires that the figure does not use.
      - 1,565.9 ps
      - on the configuration ring
 
-The next worst endpoint keeps 1,570 ps.
+The next worst endpoint keeps 1,570 ps. These joins ran on the stage
+netlists of commit 3481f4b and were not run again with the selector's stage
+netlists.
 
 Layout
 ======
@@ -761,9 +803,15 @@ The test passes only with every control output known after reset.
      - Test
      - Result
      - Run
-   * - Synthesized stage for stages 1 to 11 (1,268,374 cells) in stage 2,
-       which holds the IPv4 route table
-     - ``top_l2l3``
+   * - Synthesized stage for stages 1 to 11 with the selector (1,281,318
+       cells) in stage 5, which holds the ECMP selector
+     - ``top_l2l3_ci`` (24,637 clocks, with the resilience phase)
+     - passed, every packet compared with no mismatch, every control output
+       known in all 24,627 clocks after reset
+     - 1,614 s on a loaded machine, commit da0e8a9's netlist under the test
+       of commit bbc84fd
+   * - Synthesized stage for stages 1 to 11 (1,268,374 cells) in stage 2
+     - ``top_l2l3`` (release 1.0)
      - passed, 3,000 packets compared with no mismatch, every control output
        known in all 14,944 clocks after reset
      - 557 s on a loaded machine, release 1.0
@@ -773,27 +821,27 @@ The test passes only with every control output known after reset.
      - 494 s, 2.3 GB, an earlier run
    * - Routed egress admission in the egress block
        (``make gate-top GATE_TOP=pzl_egress_top``)
-     - ``top_egress`` (37,958 clocks, the intrinsic and copy checks, then the
-       throughput target of 20,000 headers)
-     - passed, every control output of the egress top known in all 37,958
+     - ``top_egress`` (38,104 clocks, the intrinsic and copy checks in both
+       parse depths, then the throughput target of 20,000 headers)
+     - passed, every control output of the egress top known in all 38,094
        clocks after reset
-     - 116 s
+     - 250 s, the routed netlist of commit 0299c9d
    * - Synthesized ingress admission
      - ``top_l2l3`` (14,944 clocks)
      - passed in the same way
      - 151 s
 
-The stage run was made on release 1.0. The rule now reaches the stages
-through the pipeline core, and it has not been run again with a stage netlist,
-because the stage step of ``make synth`` was not run again (the stage RTL is
-unchanged). The whole block at gate level, about 18 million cells, has not
-been simulated.
+``make gate-top`` now runs ``top_l2l3_ci`` with the netlist in stage 5 by
+default. The synthesized ingress admission row is from an earlier run and was
+not repeated on the admission's current RTL, whose changes are names and a
+type. The whole block at gate level, about 18 million cells, has not been
+simulated.
 
 Formal proofs
 =============
 
 The target is every property proved, with the depth of each bounded proof
-stated. ``make formal`` ran 12 jobs, and every property was proved. Where a size or
+stated. ``make formal`` ran 13 jobs, and every property was proved. Where a size or
 depth is not given below, the Formal proofs section of the test plan gives it
 with each property.
 
@@ -840,6 +888,9 @@ with each property.
    * - Exact match
      - 2 rows per way
      - bounded at depth 12
+   * - Selector
+     - full size, the liveness vector, both way rows and the request free
+     - proved by induction, depth 4
 
 Coverage
 ========
@@ -1105,6 +1156,33 @@ Testbench
   digest records as an in-order subsequence, one wrong record makes every
   later record report as a mismatch. Only ``top_digest_head`` checks that the
   bytes above ``tkeep`` on the last beat of a record are zero.
+
+Selector
+--------
+
+- A selector lookup also drives the exact compare of the same rows, whose
+  result is ignored at result select. The cover points of the exact match
+  (a key in two places, a stash hit) can therefore be counted from selector
+  lookups.
+- The flow monitor of ``top_l2l3`` checks that flows move at once from the
+  clock in which the test sees a ``LIVE`` write's response. The exact clock
+  of the specification is checked by the scoreboard and the model, and by
+  ``top_live_timing`` in ``make regress``.
+- The missing fence is seen only if flows hit the affected row in a short
+  window. The test concentrates traffic on that row, so the monitor fails
+  such a run (24 errors in a deliberate run), but this is not guaranteed.
+- In the CI form of ``top_l2l3`` the size-14 descriptor lands mostly on empty
+  rows. The whole 16K-bucket table runs in the full form.
+- The scoreboard of the top bench holds packets back from the model while a
+  ``LIVE`` write is in flight, and it flags a write that lands behind a
+  lookup the model has already made. A write made without the hold that no
+  lookup has reached yet goes unflagged. The system bench applies ``LIVE``
+  writes at once, with no timing.
+- The selector tables drawn by the random program made
+  ``top_random_program_ci_s3`` about 28 % longer (59,675 to 76,621 clocks),
+  and the seed of its CI run draws only one selector stage.
+- Rows are rewritten way 0 then way 1 for each row, not all way-0 rows first.
+  Both keep the rule of the specification for each bucket.
 
 Naming
 ------

@@ -59,7 +59,12 @@ tool of each step.
     with one read-modify-write per clock at any index, forwarding and no
     stall, in a loop of one compare or add and its selects,
   - an output PHV straight from registers, so every signal between stages
-    leaves a flop.
+    leaves a flop,
+  - a selector match kind for resilient ECMP and LAG: groups of 1 to 16K
+    buckets in the exact ways (primary in way 0, backup in way 1), a banked
+    choice of CRC and hash window, a 512-bit liveness vector that fails a
+    member over to its backups with one register write, and a fallback to a
+    live member of the same row when both are down, with no added clock.
 - Match, action and none dependency between stages, at a latency fixed by the
   program. A change of dependency or parse depth waits for an idle pipeline,
   and the header port is not ready until every stage and the parser have it.
@@ -118,9 +123,11 @@ full, with the RTL it ran on.
 | Egress latency, shallow parse, all match-dependent | constant, 160 or less | 136, as the ingress | `make test` (`top_egress`) |
 | Latency of each program | constant per program, 160 or less | 48 to 156 | `make test` (`top_dependencies`) |
 | Ternary commits under traffic | one per 64 clocks, none torn | 368, none torn | `make test` (`top_ternary_commit`) |
+| Selector resilience at full rate | each flow moves only as the procedure allows, at most once a step | 9 steps moving 17, 0, 28, 0, 11, 16, 16, 14 and 0 flows, each as the test's tables give, none twice; 7,680 clocks with a header offered in each, not ready only for the 49 control slots | `make test` (`top_l2l3_ci`) |
+| Selector choice rule | every valid and live combination | 52,864 lookups a seed, 0 mismatches | `make test` (`select`, `select_s2`) |
 | Parser commits under traffic | whole entries | 2,256, all whole | `make regress` (`top_parser_rewrite`) |
-| Stage 0 slack | met | 9.9 ps | `make synth` (stage step) |
-| Stages 1 to 11 slack | met | 9.2 ps | `make synth` (stage-1 step) |
+| Stage 0 slack | met | 19 ps | `make synth` (stage step) |
+| Stages 1 to 11 slack | met | 6.7 ps | `make synth` (stage-1 step) |
 | Stage-to-stage path | one period less 200 ps | 1,565.5 ps to spare | `make boundary-timing` |
 | Parser engine slack | met | 8 ps | `make synth` |
 | Parser entry store slack | met | 2.1 ps | `make synth` |
@@ -130,26 +137,27 @@ full, with the RTL it ran on.
 | Layout, both corners | every unit | 16 of 16 units | `make pnr` |
 | Gate level | units, one top-level test | all pass | `make gate`, `make gate-top` |
 | Formal proofs | every property | 13 of 13 jobs | `make formal` |
-| Line, branch coverage | 90 % | 99.4 %, 98.8 % | `make coverage` |
-| Cover points | every point | 29 of 29 | `make coverage` |
-| Mutants | at most 2 waived | 99 killed, 8 equivalent, 1 waived | `make mutants` |
-| CI run, 8 cores | 45 minutes | 32 minutes | `.ci/run` |
-| CI run, 2 cores | 105 minutes | 102 minutes | `.ci/run` under `taskset -c 0,1` |
+| Line, branch coverage | 90 % | 99.4 %, 98.8 % on release 1.1; release 1.2 in the unfinished CI run | `make coverage` |
+| Cover points | every point | 29 of 29 on release 1.1; the selector's 7 points in the unfinished CI run | `make coverage` |
+| Mutants | at most 2 waived | 118 rows: the 10 selector rows (M110 to M119) killed; of the 108 before them, 99 killed, 8 equivalent, 1 waived on release 1.1 | `make mutants` |
+| CI run, 8 cores | 45 minutes | missed: test target 33 minutes, coverage and mutants still running at 45 minutes (see the sign-off record) | `.ci/run` |
+| CI run, 2 cores | 105 minutes | not measured on release 1.2 (102 minutes on release 1.1) | `.ci/run` under `taskset -c 0,1` |
 
 ## Known issues
 
-This is release 1.1, the ingress block of release 1.0 and the egress block
-built from the same units. It has every feature of the first release in the
-requirements and the egress pipeline, and no known data corruption or hang. No
-test is listed in `dv/known_failing.txt` or `dv/vl_known_failing.txt`, and all
-162 tests of `make regress` have passed on the current RTL. Every target of
-Measured results is met, the two-core CI run with three minutes to spare. The
-sign-off record lists the partial checks, the design limits and the specified
-behaviour that a user may not expect, each with its reason.
+This is release 1.2: the ingress and egress blocks of release 1.1 with the
+selector match kind in every stage of both. It has every feature of the first
+release in the requirements, the egress pipeline and resilient ECMP and LAG
+selection, and no known data corruption or hang. No test is listed in
+`dv/known_failing.txt` or `dv/vl_known_failing.txt`. The sign-off record lists
+the partial checks, the design limits and the specified behaviour that a user
+may not expect, each with its reason.
 
 | Issue | Reason |
 | --- | --- |
-| 8-core CI misses the half-hour aim | measured before the CI variants were shortened, and within its 45 minutes |
+| 8-core CI over its 45-minute budget | the selector's tests add work, and jobs waiting for memory hold their slots in the job pool |
+| 2-core CI not measured on the current commit | no two-core run fitted after the eight-core run; the last measured, 102 minutes, predates the selector |
+| `make regress` not run in full on the current RTL | stopped for time after 9 of 166 tests, all passing; the selector's full-list tests passed alone (see the sign-off record) |
+| Rest-of-top synthesis and the stage-to-stage timing not run again | only the stage steps ran on the selector's RTL; the top RTL changed in names, a type and the derived `ID` |
 | Mutant M97 is waived | eqy gives no answer on the stage in a run's time and memory |
-| No stage netlist in a top-level test of release 1.1 | the stage step of `make synth` was not run again, as the stage RTL is unchanged |
 | No gate-level run of the whole block | about 18 million cells, so unit netlists and one stage netlist run instead |
