@@ -929,9 +929,10 @@ Mutants
 The target is every row killed or proved equivalent, with at most 2 waived.
 The selector added ten rows, M110 to M119, drawn by ``dv/mutants/draw.py``
 from the lines that it added or changed in ``rtl/stage`` and committed before
-any run. Each was applied to a copy of commit d129441 and killed: M110 to
-M114 in ``select`` within 3 s each, by the selector's own assertions, and M115
-to M119 in ``top_l2l3_ci`` within 72 to 278 s, by the scoreboard, the control
+any run. Each was applied to a copy of the tree and killed: M110 to M114 on
+commit d129441 in ``select`` within 3 s each, by the selector's own
+assertions, and M115 to M119 on commit 23284b3 in ``top_l2l3_ci`` within 72
+to 278 s, by the scoreboard, the control
 port model and an assertion of the stage. The other 108 rows gave the results
 below in the two-core CI run of commit 11e1058.
 
