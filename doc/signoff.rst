@@ -7,7 +7,11 @@ selector match kind in every stage of both. Every feature of the first
 release in the requirements, the egress pipeline and resilient ECMP and LAG
 selection are in the RTL. No known data corruption
 or hang remains open, and no test is listed as failing in
-``dv/known_failing.txt`` or ``dv/vl_known_failing.txt``. This document gives
+``dv/known_failing.txt``. ``dv/vl_known_failing.txt`` lists
+``top_random_program_ci_s3`` in Verilator, whose stimulus goal of a flip met
+by a header in the clock after its response is not reached by Verilator's
+draws since the selector tables were added. Every packet and stateful row of
+that run matched the model. This document gives
 the figures that each sign-off step measured, the RTL that it ran on and what
 was not run. The README gives the targets of the requirements with their
 measured values.

@@ -149,7 +149,8 @@ This is release 1.2: the ingress and egress blocks of release 1.1 with the
 selector match kind in every stage of both. It has every feature of the first
 release in the requirements, the egress pipeline and resilient ECMP and LAG
 selection, and no known data corruption or hang. No test is listed in
-`dv/known_failing.txt` or `dv/vl_known_failing.txt`. The sign-off record lists
+`dv/known_failing.txt`, and one Verilator run is listed in
+`dv/vl_known_failing.txt`. The sign-off record lists
 the partial checks, the design limits and the specified behaviour that a user
 may not expect, each with its reason.
 
@@ -159,5 +160,6 @@ may not expect, each with its reason.
 | 2-core CI not measured on the current commit | no two-core run fitted after the eight-core run; the last measured, 102 minutes, predates the selector |
 | `make regress` not run in full on the current RTL | stopped for time after 9 of 166 tests, all passing; the selector's full-list tests passed alone (see the sign-off record) |
 | Rest-of-top synthesis and the stage-to-stage timing not run again | only the stage steps ran on the selector's RTL; the top RTL changed in names, a type and the derived `ID` |
+| `top_random_program_ci_s3` fails in Verilator | its stimulus goal (a flip met by a header in the clock after its response) is not reached by Verilator's draws since the selector tables were added; every packet and stateful row matched the model |
 | Mutant M97 is waived | eqy gives no answer on the stage in a run's time and memory |
 | No gate-level run of the whole block | about 18 million cells, so unit netlists and one stage netlist run instead |
