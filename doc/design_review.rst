@@ -601,7 +601,9 @@ failing case, its severity, the fix, and the test or run that covers it.
      - wrong output
      - When both candidates are down, the lowest usable primary of the same
        group in the way-0 row already read is taken, within the group's own
-       slots for groups under eight buckets.
+       slots for groups under eight buckets. This drops nothing as long as
+       every way-0 row of the group keeps a usable primary, so the procedures
+       keep primaries of at least two line cards in every row.
      - ``top_l2l3_ci`` (next hops 2 and 3 failing in one ``LIVE`` write, no
        packet of the group dropped; the slot group with a usable primary
        outside its own slots); ``select`` unit bench (every valid and live

@@ -361,15 +361,16 @@ The ingress and parser containers are valid on every packet.
 
 A valid bit decides only these things: the result of a gateway ``VALID``
 comparison (the bit of container A), whether an emit entry emits (the bit of
-its ``cond`` container), and the bit that a parser extraction, an action slot,
-a SALU output or the meter color leaves in the container it writes. Everywhere
-else the data of a container is used as it stands, whether its valid bit is
-set or not, as the metadata fields are. This holds for key bytes, the
-operands of the other gateway comparisons, the SALU operand P, the action slot
-operands A and B and the slot's own container, the packet length, meter time
-and pre-color that counters and meters read, the bytes that an emit entry
-emits, the digest type, the digest fields and the record head. ``INVALID``
-clears only the bit, so later stages still read the data.
+its ``cond`` container), whether a selector lookup can choose a bucket (the
+bit of its descriptor container), and the bit that a parser extraction, an
+action slot, a SALU output or the meter color leaves in the container it
+writes. Everywhere else the data of a container is used as it stands, whether
+its valid bit is set or not, as the metadata fields are. This holds for key
+bytes, the operands of the other gateway comparisons, the SALU operand P, the
+action slot operands A and B and the slot's own container, the packet length,
+meter time and pre-color that counters and meters read, the bytes that an emit
+entry emits, the digest type, the digest fields and the record head.
+``INVALID`` clears only the bit, so later stages still read the data.
 
 Parser
 ======
@@ -615,10 +616,11 @@ at its place in the packet stream like an exact entry write. The stash is not
 used.
 
 The group descriptor is the value of container ``SELECT.desc`` of the match
-PHV, zero-extended to 32 bits (a 32-bit container holds all of it). Bits 13:0
-are the group's ``base`` and bits 19:16 its ``size``. The group has
-2\ :sup:`size` buckets, and a size above 14 counts as 14. Other bits are
-ignored. With *m* = 2\ :sup:`size` - 1, the packet's bucket index is::
+PHV, zero-extended to 32 bits (a 32-bit container holds all of it), and a
+``desc`` above 223 counts as not valid. Bits 13:0 are the group's ``base`` and
+bits 19:16 its ``size``. The group has 2\ :sup:`size` buckets, and a size
+above 14 counts as 14. Other bits are ignored. With *m* = 2\ :sup:`size` - 1,
+the packet's bucket index is::
 
     h     = crc_w(key ^ {4{seed_w}})[window+13 : window]
     index = (base & ~m) | (h & m)
@@ -682,9 +684,11 @@ two ordering rules hold:
 * Before a liveness bit is set (a member returns or its index is reused),
   the row writes ahead of it are fenced: software issues a read command and
   waits until ``CMD_STATUS.busy`` reads 0, because the read returns behind
-  every earlier slot. Otherwise the ring write can land up to about 50 clocks
-  ahead of the last row write, and packets on that row reach the new member
-  of the old index.
+  every earlier slot. Otherwise headers accepted in the last *P* +
+  *D*\ :sub:`k` - *k* + 3 clocks through the first clock of the last row
+  write's response (see `Ring timing`_), 129 in stage 11 with a deep parse and
+  every stage match-dependent, can see the new bit in stage *k* with the old
+  row, and those on that row reach the new member of the old index.
 
 Member failure:
 
@@ -693,17 +697,23 @@ Member failure:
 #. Rewrite each row that holds the member as a primary or a backup: each
    bucket whose primary failed takes its backup as the new primary, and each
    bucket whose primary or backup is the failed member gets a new backup
-   among the live members. Way-0 rows go before way-1 rows.
+   among the other live members. Backups are chosen so that every way-0 row
+   of the group keeps primaries of at least two line cards when the backups
+   of any one member take over. Way-0 rows go before way-1 rows.
 #. Leave the bit clear until the member returns or its index is reused.
 
 Double failure: when both the primary and the backup of a bucket are down
 (two members on one line card), the bucket takes the lowest usable primary of
 its row in its group, so a group with live members drops nothing while
-software rewrites. Software then rewrites the rows as for a single failure.
+software rewrites, as long as every way-0 row of the group (the group's own
+slots, under eight buckets) keeps a usable primary. Software then rewrites the
+rows as for a single failure, except that a bucket whose primary and backup
+are both down takes the member that the fallback chose as its new primary.
 
 Member addition: assign the new member its liveness index, fence, set the
 bit, and move a fair share of buckets from each member to the new one by
-row writes. A moved bucket's flows change member once.
+row writes, leaving primaries of at least two line cards in every way-0 row of
+the group. A moved bucket's flows change member once.
 
 Result
 ------
