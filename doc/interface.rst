@@ -202,7 +202,9 @@ initial space and whenever it frees a header place. The block holds at most
 4,095 credits. A credit returned while 4,095 are held is dropped and sets
 ``ERR_STATUS.credit_overflow``, unless a header is accepted in the same clock.
 In that case the credit is counted, the count stays at 4,095 and no error is
-raised. Full rate needs at least 165 credits.
+raised. Full rate needs at least 165 credits, which assumes the longest
+latency (156 clocks) and a TM that returns the credit for a packet sent in
+clock *d* by clock *d* + 8.
 
 The TM appends the original packet from byte ``payload_off`` of the metadata,
 because bytes that the parser did not extract are not carried through the
@@ -1191,13 +1193,14 @@ slave takes it, the clock of the later of its AW and W handshakes, and
 ``o_axil_bvalid`` rises for it in the next clock. A held write (see `Indirect
 table access`_) is likewise applied in the clock before its ``bvalid``. A read
 returns a global register as it stands in the clock of its AR handshake (see
-`Pipeline counters`_). It includes every write whose ``bvalid`` rose in that
-clock or earlier and no write applied in that clock itself, so a read whose AR
-handshake falls in the clock of the later handshake of a write to the same
-register returns the old value. This holds for a read of ``ERR_STATUS`` in
-the clock of a write of one to clear it too. Counters and status bits that
-events update follow the same rule, and a read includes the updates of earlier
-clocks and none of its own clock.
+`Pipeline counters`_), and ``o_axil_rvalid`` rises for it in the next clock.
+It includes every write whose ``bvalid`` rose in that clock or earlier and no
+write applied in that clock itself, so a read whose AR handshake falls in the
+clock of the later handshake of a write to the same register returns the old
+value. This holds for a read of ``ERR_STATUS`` in the clock of a write of one
+to clear it too. Counters and status bits that events update follow the same
+rule, and a read includes the updates of earlier clocks and none of its own
+clock.
 
 Two accesses to one ring register are ordered by the ring (see `Ring
 timing`_). A ring read returns the value of a ring write to the same register
@@ -1430,10 +1433,10 @@ same packet and is not counted again, and neither the idle clock behind a
 read-and-clear nor a clock claimed by a re-entry counts. The count is zero
 after reset and never exceeds *L*.
 
-A read or flip slot returns to the control unit as it enters the deparser.
-``CMD_STATUS.busy`` and ``STATUS.flip_pending`` are therefore clear from clock
-*a* + *L* - 6, while ``IN_FLIGHT`` still counts the slot up to clock *a* +
-*L*, and ``STATUS.idle`` rises only after that.
+A read, read-and-clear or flip slot returns to the control unit as it enters
+the deparser. ``CMD_STATUS.busy`` and ``STATUS.flip_pending`` are therefore
+clear from clock *a* + *L* - 6, while ``IN_FLIGHT`` still counts the slot up
+to clock *a* + *L*, and ``STATUS.idle`` rises only after that.
 
 ``PKT_IN`` counts accepted headers, bad headers included, and ``PKT_OUT``
 counts clocks of ``o_tm_valid``. A header accepted in clock *a* is counted
@@ -1450,10 +1453,11 @@ Software writes the entry into the staging registers, the target address into
 ``CMD_ADDR`` and the command into ``CMD``. The command ops are write (1), read
 (2), read-and-clear (3) and flip (4). The block copies the staging registers,
 the address and the command into a control slot, which enters the pipeline
-ahead of waiting headers. Writes are posted. A read or a flip is outstanding
-until its slot reaches the deparser, which returns a read's data into the
-staging registers. ``CMD_STATUS.busy`` is set from the write of ``CMD`` until
-the slot has entered the pipeline and, for a read or a flip, until it has
+ahead of waiting headers. Writes are posted. A read, a read-and-clear or a
+flip is outstanding until its slot reaches the deparser, which returns the
+data of a read or a read-and-clear into the staging registers.
+``CMD_STATUS.busy`` is set from the write of ``CMD`` until the slot has entered
+the pipeline and, for a read, a read-and-clear or a flip, until it has
 returned.
 
 The slot of a command enters the pipeline in clock *B* + 1, where *B* is the
@@ -1462,23 +1466,24 @@ re-entry claims clock *B* + 1, the slot enters in the first later clock that
 no re-entry claims. It enters whether or not the ingress is enabled and
 whether or not credits are held, and ``o_hdr_ready`` is low in the clock *S*
 in which it enters. ``CMD_STATUS.busy`` reads 1 from clock *B*. After a write
-it reads 0 from clock *S* + 1. A read or a flip returns to the control plane
-in clock *S* + *L* - 7, with *L* the latency of a header accepted in clock
-*S* (see `Latency`_), and ``busy`` and ``STATUS.flip_pending`` read 0, and the
-staging registers hold the read data, from clock *S* + *L* - 6. A held write
-of ``CMD``, ``CMD_ADDR`` or a staging register is applied in the first clock
-in which ``busy`` reads 0, and its response is valid from the next clock.
+it reads 0 from clock *S* + 1. A read, a read-and-clear or a flip returns to
+the control plane in clock *S* + *L* - 7, with *L* the latency of a header
+accepted in clock *S* (see `Latency`_), and ``busy`` and
+``STATUS.flip_pending`` read 0, and the staging registers hold the read data,
+from clock *S* + *L* - 6. A held write of ``CMD``, ``CMD_ADDR`` or a staging
+register is applied in the first clock in which ``busy`` reads 0, and its
+response is valid from the next clock.
 
 While ``busy`` is set, and until initialization is done, a write to ``CMD``,
 ``CMD_ADDR`` or a staging register is held. The slave takes it, but applies it
 only at the end of the first clock in which a read would return
 ``CMD_STATUS.busy`` = 0 and ``STATUS.init_done`` = 1, and ``o_axil_bvalid``
-rises for it in the next clock. A returning read writes its data into the
-staging registers at the clock edge at which ``busy`` clears, one clock before
-a held staging write is applied. Software therefore never loses an entry by
-issuing commands back to back, and a returning read never overwrites staging
-that software is refilling. A read of one of these registers while a write to
-it is held returns the value before that write.
+rises for it in the next clock. A returning read or read-and-clear writes its
+data into the staging registers at the clock edge at which ``busy`` clears,
+one clock before a held staging write is applied. Software therefore never
+loses an entry by issuing commands back to back, and a returning read never
+overwrites staging that software is refilling. A read of one of these
+registers while a write to it is held returns the value before that write.
 
 A ``CMD`` write is checked when it is applied, after any hold. It is a bad
 command unless its op is 1 to 4 and, for ops 1 to 3, its table is 0 to 9 and
@@ -1737,6 +1742,9 @@ Unit bases:
      - deparser
    * - 0xF0000
      - digest
+
+Each unit, the global block at 0x00000 included, spans 0x1000 bytes from its
+base, and every other address is outside every unit.
 
 Parser registers:
 
@@ -2018,7 +2026,8 @@ The limiter takes ``RATE`` and ``BURST`` through two registers of its own. The
 edges that end clock *r* + 1 and every later clock add the new ``RATE`` and
 cap the bucket at the new ``BURST``, and the edge that ends clock *r* still
 uses the old values. A bucket above a lowered cap is cut to it at the first of
-these edges.
+these edges. At that edge a record is tested against the bucket as held, and
+the result is cut to the new cap.
 
 Reset and initialization
 ========================

@@ -3,7 +3,7 @@
 
 #include <stdint.h>
 
-/* unit bases */
+/* unit bases, each unit 0x1000 bytes */
 #define PZL_GLOBAL_BASE 0x00000u
 #define PZL_PARSER_BASE 0x10000u
 #define PZL_STAGE_BASE(k) (0x20000u + 0x1000u * (uint32_t)(k))
