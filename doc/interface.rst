@@ -202,7 +202,9 @@ initial space and whenever it frees a header place. The block holds at most
 4,095 credits. A credit returned while 4,095 are held is dropped and sets
 ``ERR_STATUS.credit_overflow``, unless a header is accepted in the same clock.
 In that case the credit is counted, the count stays at 4,095 and no error is
-raised. Full rate needs at least 165 credits.
+raised. Full rate needs at least 165 credits, which assumes the longest
+latency (156 clocks) and a TM that returns the credit for a packet sent in
+clock *d* by clock *d* + 8.
 
 The TM appends the original packet from byte ``payload_off`` of the metadata,
 because bytes that the parser did not extract are not carried through the
@@ -361,15 +363,16 @@ The ingress and parser containers are valid on every packet.
 
 A valid bit decides only these things: the result of a gateway ``VALID``
 comparison (the bit of container A), whether an emit entry emits (the bit of
-its ``cond`` container), and the bit that a parser extraction, an action slot,
-a SALU output or the meter color leaves in the container it writes. Everywhere
-else the data of a container is used as it stands, whether its valid bit is
-set or not, as the metadata fields are. This holds for key bytes, the
-operands of the other gateway comparisons, the SALU operand P, the action slot
-operands A and B and the slot's own container, the packet length, meter time
-and pre-color that counters and meters read, the bytes that an emit entry
-emits, the digest type, the digest fields and the record head. ``INVALID``
-clears only the bit, so later stages still read the data.
+its ``cond`` container), whether a selector lookup can choose a bucket (the
+bit of its descriptor container), and the bit that a parser extraction, an
+action slot, a SALU output or the meter color leaves in the container it
+writes. Everywhere else the data of a container is used as it stands, whether
+its valid bit is set or not, as the metadata fields are. This holds for key
+bytes, the operands of the other gateway comparisons, the SALU operand P, the
+action slot operands A and B and the slot's own container, the packet length,
+meter time and pre-color that counters and meters read, the bytes that an emit
+entry emits, the digest type, the digest fields and the record head.
+``INVALID`` clears only the bit, so later stages still read the data.
 
 Parser
 ======
@@ -615,10 +618,11 @@ at its place in the packet stream like an exact entry write. The stash is not
 used.
 
 The group descriptor is the value of container ``SELECT.desc`` of the match
-PHV, zero-extended to 32 bits (a 32-bit container holds all of it). Bits 13:0
-are the group's ``base`` and bits 19:16 its ``size``. The group has
-2\ :sup:`size` buckets, and a size above 14 counts as 14. Other bits are
-ignored. With *m* = 2\ :sup:`size` - 1, the packet's bucket index is::
+PHV, zero-extended to 32 bits (a 32-bit container holds all of it), and a
+``desc`` above 223 counts as not valid. Bits 13:0 are the group's ``base`` and
+bits 19:16 its ``size``. The group has 2\ :sup:`size` buckets, and a size
+above 14 counts as 14. Other bits are ignored. With *m* = 2\ :sup:`size` - 1,
+the packet's bucket index is::
 
     h     = crc_w(key ^ {4{seed_w}})[window+13 : window]
     index = (base & ~m) | (h & m)
@@ -682,9 +686,11 @@ two ordering rules hold:
 * Before a liveness bit is set (a member returns or its index is reused),
   the row writes ahead of it are fenced: software issues a read command and
   waits until ``CMD_STATUS.busy`` reads 0, because the read returns behind
-  every earlier slot. Otherwise the ring write can land up to about 50 clocks
-  ahead of the last row write, and packets on that row reach the new member
-  of the old index.
+  every earlier slot. Otherwise headers accepted in the last *P* +
+  *D*\ :sub:`k` - *k* + 3 clocks through the first clock of the last row
+  write's response (see `Ring timing`_), 129 in stage 11 with a deep parse and
+  every stage match-dependent, can see the new bit in stage *k* with the old
+  row, and those on that row reach the new member of the old index.
 
 Member failure:
 
@@ -693,17 +699,23 @@ Member failure:
 #. Rewrite each row that holds the member as a primary or a backup: each
    bucket whose primary failed takes its backup as the new primary, and each
    bucket whose primary or backup is the failed member gets a new backup
-   among the live members. Way-0 rows go before way-1 rows.
+   among the other live members. Backups are chosen so that every way-0 row
+   of the group keeps primaries of at least two line cards when the backups
+   of any one member take over. Way-0 rows go before way-1 rows.
 #. Leave the bit clear until the member returns or its index is reused.
 
 Double failure: when both the primary and the backup of a bucket are down
 (two members on one line card), the bucket takes the lowest usable primary of
 its row in its group, so a group with live members drops nothing while
-software rewrites. Software then rewrites the rows as for a single failure.
+software rewrites, as long as every way-0 row of the group (the group's own
+slots, under eight buckets) keeps a usable primary. Software then rewrites the
+rows as for a single failure, except that a bucket whose primary and backup
+are both down takes the member that the fallback chose as its new primary.
 
 Member addition: assign the new member its liveness index, fence, set the
 bit, and move a fair share of buckets from each member to the new one by
-row writes. A moved bucket's flows change member once.
+row writes, leaving primaries of at least two line cards in every way-0 row of
+the group. A moved bucket's flows change member once.
 
 Result
 ------
@@ -1181,13 +1193,14 @@ slave takes it, the clock of the later of its AW and W handshakes, and
 ``o_axil_bvalid`` rises for it in the next clock. A held write (see `Indirect
 table access`_) is likewise applied in the clock before its ``bvalid``. A read
 returns a global register as it stands in the clock of its AR handshake (see
-`Pipeline counters`_). It includes every write whose ``bvalid`` rose in that
-clock or earlier and no write applied in that clock itself, so a read whose AR
-handshake falls in the clock of the later handshake of a write to the same
-register returns the old value. This holds for a read of ``ERR_STATUS`` in
-the clock of a write of one to clear it too. Counters and status bits that
-events update follow the same rule, and a read includes the updates of earlier
-clocks and none of its own clock.
+`Pipeline counters`_), and ``o_axil_rvalid`` rises for it in the next clock.
+It includes every write whose ``bvalid`` rose in that clock or earlier and no
+write applied in that clock itself, so a read whose AR handshake falls in the
+clock of the later handshake of a write to the same register returns the old
+value. This holds for a read of ``ERR_STATUS`` in the clock of a write of one
+to clear it too. Counters and status bits that events update follow the same
+rule, and a read includes the updates of earlier clocks and none of its own
+clock.
 
 Two accesses to one ring register are ordered by the ring (see `Ring
 timing`_). A ring read returns the value of a ring write to the same register
@@ -1420,10 +1433,10 @@ same packet and is not counted again, and neither the idle clock behind a
 read-and-clear nor a clock claimed by a re-entry counts. The count is zero
 after reset and never exceeds *L*.
 
-A read or flip slot returns to the control unit as it enters the deparser.
-``CMD_STATUS.busy`` and ``STATUS.flip_pending`` are therefore clear from clock
-*a* + *L* - 6, while ``IN_FLIGHT`` still counts the slot up to clock *a* +
-*L*, and ``STATUS.idle`` rises only after that.
+A read, read-and-clear or flip slot returns to the control unit as it enters
+the deparser. ``CMD_STATUS.busy`` and ``STATUS.flip_pending`` are therefore
+clear from clock *a* + *L* - 6, while ``IN_FLIGHT`` still counts the slot up
+to clock *a* + *L*, and ``STATUS.idle`` rises only after that.
 
 ``PKT_IN`` counts accepted headers, bad headers included, and ``PKT_OUT``
 counts clocks of ``o_tm_valid``. A header accepted in clock *a* is counted
@@ -1440,10 +1453,11 @@ Software writes the entry into the staging registers, the target address into
 ``CMD_ADDR`` and the command into ``CMD``. The command ops are write (1), read
 (2), read-and-clear (3) and flip (4). The block copies the staging registers,
 the address and the command into a control slot, which enters the pipeline
-ahead of waiting headers. Writes are posted. A read or a flip is outstanding
-until its slot reaches the deparser, which returns a read's data into the
-staging registers. ``CMD_STATUS.busy`` is set from the write of ``CMD`` until
-the slot has entered the pipeline and, for a read or a flip, until it has
+ahead of waiting headers. Writes are posted. A read, a read-and-clear or a
+flip is outstanding until its slot reaches the deparser, which returns the
+data of a read or a read-and-clear into the staging registers.
+``CMD_STATUS.busy`` is set from the write of ``CMD`` until the slot has entered
+the pipeline and, for a read, a read-and-clear or a flip, until it has
 returned.
 
 The slot of a command enters the pipeline in clock *B* + 1, where *B* is the
@@ -1452,23 +1466,24 @@ re-entry claims clock *B* + 1, the slot enters in the first later clock that
 no re-entry claims. It enters whether or not the ingress is enabled and
 whether or not credits are held, and ``o_hdr_ready`` is low in the clock *S*
 in which it enters. ``CMD_STATUS.busy`` reads 1 from clock *B*. After a write
-it reads 0 from clock *S* + 1. A read or a flip returns to the control plane
-in clock *S* + *L* - 7, with *L* the latency of a header accepted in clock
-*S* (see `Latency`_), and ``busy`` and ``STATUS.flip_pending`` read 0, and the
-staging registers hold the read data, from clock *S* + *L* - 6. A held write
-of ``CMD``, ``CMD_ADDR`` or a staging register is applied in the first clock
-in which ``busy`` reads 0, and its response is valid from the next clock.
+it reads 0 from clock *S* + 1. A read, a read-and-clear or a flip returns to
+the control plane in clock *S* + *L* - 7, with *L* the latency of a header
+accepted in clock *S* (see `Latency`_), and ``busy`` and
+``STATUS.flip_pending`` read 0, and the staging registers hold the read data,
+from clock *S* + *L* - 6. A held write of ``CMD``, ``CMD_ADDR`` or a staging
+register is applied in the first clock in which ``busy`` reads 0, and its
+response is valid from the next clock.
 
 While ``busy`` is set, and until initialization is done, a write to ``CMD``,
 ``CMD_ADDR`` or a staging register is held. The slave takes it, but applies it
 only at the end of the first clock in which a read would return
 ``CMD_STATUS.busy`` = 0 and ``STATUS.init_done`` = 1, and ``o_axil_bvalid``
-rises for it in the next clock. A returning read writes its data into the
-staging registers at the clock edge at which ``busy`` clears, one clock before
-a held staging write is applied. Software therefore never loses an entry by
-issuing commands back to back, and a returning read never overwrites staging
-that software is refilling. A read of one of these registers while a write to
-it is held returns the value before that write.
+rises for it in the next clock. A returning read or read-and-clear writes its
+data into the staging registers at the clock edge at which ``busy`` clears,
+one clock before a held staging write is applied. Software therefore never
+loses an entry by issuing commands back to back, and a returning read never
+overwrites staging that software is refilling. A read of one of these
+registers while a write to it is held returns the value before that write.
 
 A ``CMD`` write is checked when it is applied, after any hold. It is a bad
 command unless its op is 1 to 4 and, for ops 1 to 3, its table is 0 to 9 and
@@ -1727,6 +1742,9 @@ Unit bases:
      - deparser
    * - 0xF0000
      - digest
+
+Each unit, the global block at 0x00000 included, spans 0x1000 bytes from its
+base, and every other address is outside every unit.
 
 Parser registers:
 
@@ -2008,7 +2026,8 @@ The limiter takes ``RATE`` and ``BURST`` through two registers of its own. The
 edges that end clock *r* + 1 and every later clock add the new ``RATE`` and
 cap the bucket at the new ``BURST``, and the edge that ends clock *r* still
 uses the old values. A bucket above a lowered cap is cut to it at the first of
-these edges.
+these edges. At that edge a record is tested against the bucket as held, and
+the result is cut to the new cap.
 
 Reset and initialization
 ========================
