@@ -61,7 +61,7 @@ $(foreach entry,$(shell awk '!/^\#/ && NF >= 3 { print $$1 "=" $$2 "=" $$3 }' dv
   TEST_CPU.$(word 1,$(subst =, ,$(entry))) := $(word 2,$(subst =, ,$(entry))))$(eval \
   TEST_KB.$(word 1,$(subst =, ,$(entry))) := $(word 3,$(subst =, ,$(entry)))))
 test_cpu = $(or $(TEST_CPU.$(1)),1000000)
-test_kb = $(or $(TEST_KB.$(1):%=$$((%*6/5))),$(TEST_MEM_KB))
+test_kb = $(or $(TEST_KB.$(1)),$(TEST_MEM_KB))
 
 TESTS := $(sort $(patsubst TEST.%,%,$(filter TEST.%,$(.VARIABLES))))
 test_files = $(word 1,$(TEST.$(1)))
@@ -139,7 +139,7 @@ elab:
 # tests
 
 # Every test is one simulator thread. The tests start the costliest first, and each
-# waits until its peak memory of dv/test_cost.txt and a fifth more fits (TEST_MEM_KB
+# waits until its peak memory of dv/test_cost.txt fits (TEST_MEM_KB
 # for a test not listed there).
 TEST_MEM_KB ?= 2500000
 
@@ -466,8 +466,8 @@ mutant-rows:
 POOL_JOBS.lint = $(LINT_JOBS:%=%=100)
 POOL_JOBS.elab = $(ELAB_JOBS:%=%=10)
 POOL_JOBS.test = $(foreach t,$(CI_TESTS),$(BUILD)/test/$(t).rc=$(call test_cpu,$(t)))
-POOL_JOBS.coverage = $(foreach b,$(vl_needed),$(COV_DIR)/bin/$(b)/sim=$(call vl_build_cost,$(b))) \
-  $(foreach t,$(VL_TESTS),$(COV_DIR)/test/$(t).rc=$(call vl_cpu,$(t)))
+POOL_JOBS.coverage = $(foreach b,$(call vl_needed,$(COV_DIR)),$(COV_DIR)/bin/$(b)/sim=$(call vl_build_cost,$(b),$(COV_DIR))) \
+  $(foreach t,$(COV_TESTS),$(COV_DIR)/test/$(t).rc=$(call vl_cpu,$(t)))
 POOL_JOBS.formal = formal-jobs=$(FORMAL_PRIORITY)
 POOL_JOBS.mutants = mutant-rows=$(MUTANT_PRIORITY)
 FORMAL_PRIORITY ?= 200

@@ -139,3 +139,11 @@ CI_TESTS := $(UNIT_TESTS) \
   top_counters_meters top_stateful_idle top_random_program_ci_s3 top_reset_traffic_ci \
   top_errors_ci top_parser_rewrite_ci top_err_clear_race top_setting_change top_table_bounds \
   top_table_meet top_ternary_flip_ci top_l2l3_ci_sva top_egress_reset top_egress top_system
+
+# make coverage: every unit bench and the top-level tests of the CI list that, together,
+# hit every line, branch and cover point that the whole CI list hits in Verilator. The
+# system test carries the egress top. The other top-level tests of the CI list run in
+# Verilator in make vl-test.
+COV_TESTS := $(UNIT_TESTS) \
+  top_l2l3_ci top_stateful_idle top_table_meet top_deep_parse_ci top_salu_ctrl_race top_flip \
+  top_tm_backpressure top_table_update top_counters_meters top_ternary_flip_ci top_system

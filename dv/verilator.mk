@@ -170,8 +170,11 @@ $(VL_DIR)/test/%.rc:
 $(COV_DIR)/test/%.rc:
 	$(call vl_run_recipe,,coverage)
 
+# the tests of a result folder: make vl-test runs VL_TESTS, make coverage COV_TESTS
+vl_list = $(if $(filter $(COV_DIR),$(1)),$(COV_TESTS),$(VL_TESTS))
+
 # first error of each failed test
-vl_report = for t in $(VL_TESTS); do grep -qx 0 $(1)/test/$$t.rc 2>/dev/null && grep -q '^PASS' \
+vl_report = for t in $(call vl_list,$(1)); do grep -qx 0 $(1)/test/$$t.rc 2>/dev/null && grep -q '^PASS' \
   $(1)/test/$$t.log || echo "$$t: $$(grep -m 1 -E '%Error|^FAIL' $(1)/test/$$t.log 2>/dev/null \
   || echo "no error line, exit status $$(cat $(1)/test/$$t.rc 2>/dev/null)")"; done
 
@@ -181,28 +184,28 @@ vl_known = cat dv/known_failing.txt dv/vl_known_failing.txt > $(VL_KNOWN)
 
 # the list that CI runs, or where none is defined every unit bench and each top-level test
 # at its first seed. The checker-bound copy of the CI list is left out: it runs the same
-# lines of rtl/ as its plain test, its checkers sit in dv/, where no coverage is counted, and
-# make test runs it in the simulator. Its own top-level build took about 570 s of processor
-# time in a two-core coverage run. VL_TESTS=top_l2l3_ci_sva runs it here.
+# lines of rtl/ as its plain test, its checkers sit in dv/, and make test runs it in the
+# simulator. VL_TESTS=top_l2l3_ci_sva runs it here.
 VL_TESTS ?= $(if $(CI_TESTS),$(filter-out %_sva,$(CI_TESTS)),$(filter-out top_%_s2 top_%_s3 top_%_s4 \
   top_%_sva,$(TESTS)))
+# make coverage runs the list of dv/tests.mk, or the one above where none is defined
+COV_TESTS ?= $(VL_TESTS)
 
-vl_needed = $(sort $(foreach t,$(VL_TESTS),$(call vl_build,$(t))))
+vl_needed = $(sort $(foreach t,$(call vl_list,$(1)),$(call vl_build,$(t))))
 
 # The checker-bound top level differs from the plain one only in the blocks that carry
 # checkers, so it is built after it and takes every other block from ccache.
 VL_PLAIN_TOP := $(firstword $(foreach t,$(filter top_%,$(TESTS)),$(if $(filter $(TOP_FILES),$(call \
   test_files,$(t))),$(call vl_build,$(t)))))
-ifneq ($(filter $(VL_PLAIN_TOP),$(vl_needed)),)
-  $(foreach d,$(VL_DIR) $(COV_DIR),$(foreach b,$(filter-out $(VL_PLAIN_TOP),$(filter $(VL_TOP_BUILDS),$(vl_needed))),$(eval \
-    $(d)/bin/$(b)/sim: | $(d)/bin/$(VL_PLAIN_TOP)/sim)))
-endif
+$(foreach d,$(VL_DIR) $(COV_DIR),$(if $(filter $(VL_PLAIN_TOP),$(call vl_needed,$(d))),$(foreach \
+  b,$(filter-out $(VL_PLAIN_TOP),$(filter $(VL_TOP_BUILDS),$(call vl_needed,$(d)))),$(eval \
+  $(d)/bin/$(b)/sim: | $(d)/bin/$(VL_PLAIN_TOP)/sim))))
 
 # Every unit bench's build compiles the same Verilator runtime (24 s of processor time),
 # which ccache gives the later builds only, so one unit build goes ahead of the others.
-VL_FIRST_UNIT := $(firstword $(filter-out $(VL_TOP_BUILDS),$(vl_needed)))
-$(foreach d,$(VL_DIR) $(COV_DIR),$(foreach b,$(filter-out $(VL_FIRST_UNIT) $(VL_TOP_BUILDS),$(vl_needed)),$(eval \
-  $(d)/bin/$(b)/sim: | $(d)/bin/$(VL_FIRST_UNIT)/sim)))
+vl_first_unit = $(firstword $(filter-out $(VL_TOP_BUILDS),$(call vl_needed,$(1))))
+$(foreach d,$(VL_DIR) $(COV_DIR),$(foreach b,$(filter-out $(call vl_first_unit,$(d)) $(VL_TOP_BUILDS),$(call \
+  vl_needed,$(d))),$(eval $(d)/bin/$(b)/sim: | $(d)/bin/$(call vl_first_unit,$(d))/sim)))
 
 # The builds and runs of a result folder, the costliest first. A run costs its processor
 # time in dv/vl_test_cost.txt (or half as much again as in the simulator where it is not
@@ -215,11 +218,12 @@ $(foreach entry,$(shell awk '!/^\#/ && NF >= 3 { print $$1 "=" $$2 "=" $$3 }' $(
 vl_cpu = $(or $(VL_CPU.$(1)),$(TEST_CPU.$(1):%=%*1.5),1000)
 vl_kb = $(or $(VL_KB.$(1):%=$$((% * 6 / 5 + 100000))),$(VL_JOB_KB))
 vl_build_cost = $(if $(filter $(1),$(VL_TOP_BUILDS)),$(VL_TOP_BUILD_CPU),$(VL_UNIT_BUILD_CPU))+max($(subst \
-  $(vl_space),$(comma),$(strip 0 $(foreach t,$(VL_TESTS),$(if $(filter $(1),$(call vl_build,$(t))),$(call vl_cpu,$(t)))))))
-vl_jobs = $(call pool_sorted,$(foreach b,$(vl_needed),$(1)/bin/$(b)/sim=$(call vl_build_cost,$(b))) \
-  $(foreach t,$(VL_TESTS),$(1)/test/$(t).rc=$(call vl_cpu,$(t))))
+  $(vl_space),$(comma),$(strip 0 $(foreach t,$(call vl_list,$(2)),$(if $(filter $(1),$(call \
+  vl_build,$(t))),$(call vl_cpu,$(t)))))))
+vl_jobs = $(call pool_sorted,$(foreach b,$(call vl_needed,$(1)),$(1)/bin/$(b)/sim=$(call vl_build_cost,$(b),$(1))) \
+  $(foreach t,$(call vl_list,$(1)),$(1)/test/$(t).rc=$(call vl_cpu,$(t))))
 
-VL_BUILD_SIMS = $(vl_needed:%=$(VL_DIR)/bin/%/sim)
+VL_BUILD_SIMS = $(addprefix $(VL_DIR)/bin/,$(addsuffix /sim,$(call vl_needed,$(VL_DIR))))
 vl-build: $$(VL_BUILD_SIMS)
 vl-build:
 	@for sim in $(VL_BUILD_SIMS); do test -x $$sim || { echo "vl-build: $$sim was not built"; exit 1; }; done
@@ -245,7 +249,7 @@ coverage: $$(call vl_jobs,$$(COV_DIR))
 coverage:
 	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/report.txt
 	@$(call vl_report,$(COV_DIR))
-	@since=$(POOL_NOW); $(vl_known); dv/test_summary.sh $(COV_DIR)/test $(VL_KNOWN) $(VL_TESTS) > $(COV_DIR)/summary.txt; \
+	@since=$(POOL_NOW); $(vl_known); dv/test_summary.sh $(COV_DIR)/test $(VL_KNOWN) $(COV_TESTS) > $(COV_DIR)/summary.txt; \
 	  tests=$$?; cat $(COV_DIR)/summary.txt; \
 	  passed=$$(awk '$$1 == "PASS" { printf "$(COV_DIR)/test/%s.dat ", $$2 }' $(COV_DIR)/summary.txt); \
 	  rc=0; if [[ -z $$passed ]]; then echo "coverage: no test passed"; rc=1; fi; \
