@@ -1677,7 +1677,13 @@ Unit benches
        version
    * - ``exact``
      - cuckoo inserts to 89 % fill, lookups during moves, stash in both banks
-       across flips, reads and read-and-clear under traffic, initialization
+       across flips, reads and read-and-clear under traffic, initialization,
+       and for the rest of the stage the free offsets beside the gateway,
+       SALU and ``LIVE`` registers, ``LIVE`` from reset, ``TERN_RANGE.clipped``
+       at the ends of unchained and chained regions, accesses one past the
+       end of each table, a selector table with every liveness bit 0, and a
+       keyless table whose action runs both SALUs and the meter, with meter
+       writes between its packets
    * - ``ternary``
      - all 256 indices, several matches (lowest valid wins), invalid entries,
        key lengths 5, 20, 21 and 40 bytes, chained entries with one half

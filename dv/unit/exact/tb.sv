@@ -28,7 +28,7 @@ module tb;
   // bench copy of the banked registers, kept from what was written
   typedef struct {
     logic        enable;
-    logic [1:0]  kind;
+    logic [2:0]  kind;
     logic [4:0]  key_len;
     logic [3:0]  hit_next;
     logic [3:0]  miss_next;
@@ -37,6 +37,9 @@ module tb;
     logic [10:0] mask[2];
     logic [10:0] base[2];
     logic [8:0]  sel[16];
+    logic [7:0]  action_map[NUM_ACTIONS];
+    cont_idx_t   salu_cont[NUM_SALU];
+    logic [31:0] salu_value[NUM_SALU];
   } mcfg_t;
 
   typedef struct {
@@ -48,6 +51,11 @@ module tb;
     fields_t fields;
     logic [AD_W-1:0] ad;
     logic [INSTR_W-1:0] instr;
+    logic [NUM_SALU-1:0] salu_due;
+    cont_idx_t salu_cont[NUM_SALU];
+    logic [31:0] salu_value[NUM_SALU];
+    logic color_due;
+    logic [7:0] color;
   } exp_t;
 
   // a slot waiting to be issued, with what the software side knows about it
@@ -93,6 +101,7 @@ module tb;
   logic active_img;
   logic sw_active;
   logic table_live;
+  logic live_any;
   key_t last_key;
 
   // software view of the cuckoo table
@@ -120,6 +129,9 @@ module tb;
   int n_ring = 0;
   int n_fetch = 0;
   int n_skip = 0;
+  int n_salu_out = 0;
+  int n_color = 0;
+  int n_green = 0;
   int n_moves = 0;
   int n_stash_insert = 0;
   int n_fail_insert = 0;
@@ -203,6 +215,37 @@ module tb;
     return row;
   endfunction
 
+  // only salu instruction 0 is programmed, which sets lo to C0 and outputs the new lo
+  // meter rows keep the zeros of init and their buckets stay empty, so a packet is red unless
+  // its length is 0
+  function automatic void model_stateful(input mcfg_t mc, input phv_t phv, inout exp_t e);
+    logic [7:0] entry;
+    entry = mc.action_map[e.fields.action];
+    for (int u = 0; u < NUM_SALU; u++) begin
+      e.salu_due[u] = entry[3*u+2];
+      if (e.salu_due[u] && entry[3*u+:2] != 2'd0) begin
+        $error("bench: salu instruction other than 0 not modelled");
+        errors++;
+      end
+    end
+    e.salu_cont  = mc.salu_cont;
+    e.salu_value = mc.salu_value;
+    e.color_due  = entry[7];
+    e.color      = (phv.data.h[C_PKT_LEN-H_BASE][13:0] == '0) ? 8'(COLOR_GREEN) : 8'(COLOR_RED);
+  endfunction
+
+  function automatic logic [31:0] cont_value(input phv_t phv, input int unsigned index);
+    if (index < H_BASE) return 32'(phv.data.b[index-B_BASE]);
+    if (index < W_BASE) return 32'(phv.data.h[index-H_BASE]);
+    return phv.data.w[index-W_BASE];
+  endfunction
+
+  function automatic logic [31:0] cut_to(input int unsigned index, input logic [31:0] value);
+    if (index < H_BASE) return 32'(value[7:0]);
+    if (index < W_BASE) return 32'(value[15:0]);
+    return value;
+  endfunction
+
   // apply one slot to the reference state and build what must come out
   function automatic exp_t model_step(input item_t it);
     exp_t e;
@@ -223,7 +266,12 @@ module tb;
         hit: 1'b0,
         fields: '0,
         ad: '0,
-        instr: '0
+        instr: '0,
+        salu_due: '0,
+        salu_cont: '{default: '0},
+        salu_value: '{default: '0},
+        color_due: 1'b0,
+        color: '0
     };
     data = s.phv.data[CTRL_DATA_BITS-1:0];
     addr = int'(c.addr);
@@ -244,6 +292,11 @@ module tb;
           if (mc.kind == MATCH_EXACT || mc.kind == MATCH_EXACT_TERNARY) begin
             model_lookup(key_of(s.phv, mc), active_img, hit, f, match_count);
           end
+          // with every liveness bit 0 no bucket is usable, and a selector lookup misses
+          if (mc.kind == MATCH_SELECT && live_any) begin
+            $error("bench: selector lookup modelled with a liveness bit set");
+            errors++;
+          end
           n_lookup++;
           if (hit) n_hit++;
           if (match_count > 1) n_dup++;
@@ -261,6 +314,7 @@ module tb;
           e.slot.next_table = hit ? mc.hit_next : mc.miss_next;
           e.ad = ad_img[e.fields.ad_addr];
           e.instr = instr_row(int'(e.fields.action));
+          model_stateful(mc, s.phv, e);
         end else begin
           n_skip++;
         end
@@ -322,6 +376,18 @@ module tb;
               if (c.op == OP_WRITE) instr_img[addr/16][addr%16] = data[VLIW_CHUNK_W-1:0];
               if (is_clear) instr_img[addr/16][addr%16] = '0;
             end
+            // zero rows only, so that the buckets stay empty
+            TBL_METER:
+            if (addr < METER_ROWS && c.op == OP_WRITE) begin
+              claimed = 1'b1;
+              if (data != '0) begin
+                $error("bench: meter row written with other than zero");
+                errors++;
+              end
+            end else if (addr < METER_ROWS) begin
+              $error("bench: meter read not modelled");
+              errors++;
+            end
             default: ;
           endcase
         end
@@ -365,6 +431,8 @@ module tb;
   always @(negedge clk) begin
     if (running && cyc >= LAT) begin
       exp_t e;
+      cont_idx_t cont;
+      logic [31:0] seen;
       e = exp_buf[(cyc-LAT)%EXP_DEPTH];
       if (e.valid) begin
         check(next_bus.out.kind == e.slot.kind, "kind");
@@ -372,6 +440,21 @@ module tb;
           check(next_bus.out.next_table == e.slot.next_table, "next table");
           check(next_bus.out.bank == e.slot.bank, "bank");
           check(next_bus.out.ctrl == e.slot.ctrl, "control header or claimed");
+          for (int u = 0; u < NUM_SALU; u++) begin
+            if (e.salu_due[u]) begin
+              cont = e.salu_cont[u];
+              seen = cont_value(next_bus.out.phv, cont);
+              check(next_bus.out.phv.valid[cont] && seen == cut_to(cont, e.salu_value[u]),
+                    $sformatf("salu %0d output in container %0d", u, cont));
+              n_salu_out++;
+            end
+          end
+          if (e.color_due) begin
+            seen = 32'(next_bus.out.phv.data.b[C_COLOR-B_BASE]);
+            check(next_bus.out.phv.valid[C_COLOR] && seen == 32'(e.color), "meter color");
+            n_color++;
+            if (e.color == 8'(COLOR_GREEN)) n_green++;
+          end
           if (e.check_phv) begin
             check(next_bus.out.phv == e.slot.phv, $sformatf(
                   "phv or read data (op %0d table %0d addr %0d, low word %08x want %08x)",
@@ -542,7 +625,7 @@ module tb;
     unique case (offset)
       SREG_TABLE_CTRL: begin
         cfg_img[bank].enable = data[0];
-        cfg_img[bank].kind   = data[2:1];
+        cfg_img[bank].kind   = data[3:1];
       end
       SREG_EXACT_KEY: cfg_img[bank].key_len = data[4:0];
       SREG_NEXT_TABLE: begin
@@ -572,16 +655,48 @@ module tb;
     logic ack;
     logic [31:0] rdata;
     ring_access(1'b0, BASE | 20'(offset), 32'hDEAD_BEEF, ack, rdata);
-    check(ack && rdata == want, $sformatf("read 0x%03x: %08x, want %08x", offset, rdata, want));
+    check(ack && rdata == want, $sformatf(
+          "read 0x%03x: ack %0b, %08x, want %08x", offset, ack, rdata, want));
+  endtask
+
+  // a register outside the bench's copy of the banks
+  task automatic reg_write_plain(input logic [11:0] offset, input logic [31:0] data);
+    logic ack;
+    logic [31:0] rdata;
+    ring_access(1'b1, BASE | 20'(offset), data, ack, rdata);
+    check(ack, $sformatf("write ack at 0x%03x", offset));
+  endtask
+
+  task automatic no_register(input logic [11:0] offset);
+    logic ack;
+    logic [31:0] rdata;
+    logic [31:0] data;
+    data = $urandom();
+    ring_access(1'b1, BASE | 20'(offset), data, ack, rdata);
+    check(!ack, $sformatf("write to free offset 0x%03x is not acknowledged", offset));
+    data = $urandom();
+    ring_access(1'b0, BASE | 20'(offset), data, ack, rdata);
+    check(!ack && rdata == data, $sformatf("read of free offset 0x%03x passes unchanged", offset));
+  endtask
+
+  // clipped is computed from first, count and the chaining of the same shadow bank
+  task automatic tern_range_check(input int len, input int first, input int count);
+    int   limit;
+    logic clipped;
+    limit   = (len > TERN_HALF_BYTES) ? TERN_PAIRS : TERN_ENTRIES;
+    clipped = (count != 0) && (first + count > limit);
+    reg_write_plain(SREG_TERN_KEY, 32'(len));
+    reg_write_plain(SREG_TERN_RANGE, {15'd0, 1'b1, 8'(count), 8'(first)});
+    reg_read_check(SREG_TERN_RANGE, {15'd0, clipped, 8'(count), 8'(first)});
   endtask
 
   // program the shadow bank and read it back
   task automatic program_shadow(
-      input logic [1:0] kind, input logic enable, input int len, input logic [3:0] hit_next,
+      input logic [2:0] kind, input logic enable, input int len, input logic [3:0] hit_next,
       input logic [3:0] miss_next, input fields_t miss, input logic [31:0] seed0,
       input logic [31:0] seed1, input logic [10:0] mask0, input logic [10:0] base0,
       input logic [10:0] mask1, input logic [10:0] base1, input int sel_first, input int sel_step);
-    reg_write(SREG_TABLE_CTRL, {29'd0, kind, enable});
+    reg_write(SREG_TABLE_CTRL, {28'd0, kind, enable});
     reg_write(SREG_EXACT_KEY, 32'(len));
     reg_write(SREG_NEXT_TABLE, {24'd0, miss_next, hit_next});
     reg_write(SREG_MISS_ACTION, {12'd0, miss.ad_addr, 3'd0, miss.action});
@@ -592,7 +707,7 @@ module tb;
     reg_write(SREG_WAY1_ROWS, {5'd0, base1, 5'd0, mask1});
     for (int j = 0; j < 16; j++)
       reg_write(SREG_EXACT_KEY_SEL + 12'(4 * j), 32'(sel_first + sel_step * j));
-    reg_read_check(SREG_TABLE_CTRL, {29'd0, kind, enable});
+    reg_read_check(SREG_TABLE_CTRL, {28'd0, kind, enable});
     reg_read_check(SREG_EXACT_KEY, 32'(len));
     reg_read_check(SREG_NEXT_TABLE, {24'd0, miss_next, hit_next});
     reg_read_check(SREG_MISS_ACTION, {12'd0, miss.ad_addr, 3'd0, miss.action});
@@ -773,6 +888,41 @@ module tb;
     reg_read_check(SREG_DEPENDENCY, 32'h0);
     ring_access(1'b1, 20'(STAGE_BASE + (STAGE_ID + 1) * STAGE_STRIDE), 32'h7, ack, rdata);
     check(!ack && rdata == 32'h7, "another stage's write passes unchanged");
+
+    // gaps in the gateway and salu blocks, and the first offsets past them
+    for (int c = 0; c < GW_CMPS; c++) no_register(SREG_GW_CMP + 12'(16 * c + 12));
+    no_register(SREG_GW_CMP + 12'h040);
+    no_register(SREG_SALU + 12'h080);
+    no_register(SREG_LIVE + 12'h040);
+
+    // liveness words: zero after reset, written and read back, then cleared
+    begin
+      logic [31:0] word[LIVE_WORDS];
+      for (int n = 0; n < LIVE_WORDS; n++) reg_read_check(SREG_LIVE + 12'(4 * n), 32'd0);
+      for (int n = 0; n < LIVE_WORDS; n++) begin
+        word[n] = $urandom();
+        reg_write_plain(SREG_LIVE + 12'(4 * n), word[n]);
+      end
+      live_any = 1'b1;
+      reg_read_check(SREG_DEPENDENCY, 32'h0);
+      for (int n = LIVE_WORDS - 1; n >= 0; n--) reg_read_check(SREG_LIVE + 12'(4 * n), word[n]);
+      for (int n = 0; n < LIVE_WORDS; n++) reg_write_plain(SREG_LIVE + 12'(4 * n), 32'd0);
+      live_any = 1'b0;
+      for (int n = 0; n < LIVE_WORDS; n++) reg_read_check(SREG_LIVE + 12'(4 * n), 32'd0);
+    end
+
+    // ternary region ends, unchained and chained, then back to the reset values
+    tern_range_check(20, 250, 6);
+    tern_range_check(20, 251, 6);
+    tern_range_check(20, 2, 255);
+    tern_range_check(20, 255, 0);
+    tern_range_check(21, 100, 28);
+    tern_range_check(21, 100, 29);
+    tern_range_check(40, 200, 0);
+    tern_range_check(40, 0, 255);
+    repeat (16) tern_range_check($urandom_range(40), $urandom_range(255), $urandom_range(255));
+    tern_range_check(0, 255, 255);
+    reg_write_plain(SREG_TERN_RANGE, 32'd0);
     planned_done++;
   endtask
 
@@ -936,6 +1086,10 @@ module tb;
     push_ctrl(OP_WRITE, TBL_INSTR, 16 * NUM_ACTIONS, random_data());
     push_ctrl(OP_WRITE, TBL_TCAM, TERN_ENTRIES, random_data());
     push_ctrl(OP_READ, TBL_COUNTER, COUNTER_ROWS, random_data());
+    push_ctrl(OP_READ, TBL_TCAM_PAIR, TERN_PAIRS, random_data());
+    push_ctrl(OP_READ, TBL_SALU0, SALU_ROWS, random_data());
+    push_ctrl(OP_READ, TBL_SALU1, SALU_ROWS, random_data());
+    push_ctrl(OP_READ, TBL_METER, METER_ROWS, random_data());
     push_ctrl(OP_NOP, TBL_EXACT, 0, random_data());
     push(ctrl_slot(OP_INIT, TBL_EXACT, COUNTER_ROWS + 3, '0, 0));
     repeat (8) lookup_random_resident();
@@ -1100,6 +1254,12 @@ module tb;
     flip_and_settle();
     repeat (8) lookup_random_resident();
     drain();
+    // a selector table with every liveness bit 0
+    program_shadow(MATCH_SELECT, 1'b1, 16, 4'd7, 4'd10, miss, 32'h1111_2222, 32'h3333_4444, 11'h7FF,
+                   11'h000, 11'h7FF, 11'h000, 256, 7);
+    flip_and_settle();
+    repeat (8) lookup_random_resident();
+    drain();
     // disabled
     program_shadow(MATCH_EXACT, 1'b0, 16, 4'd7, 4'd9, miss, 32'h1111_2222, 32'h3333_4444, 11'h7FF,
                    11'h000, 11'h7FF, 11'h000, 256, 7);
@@ -1122,6 +1282,74 @@ module tb;
     write_row(0, r0);
     repeat (6) push(packet_for(ent.key, cfg_img[sw_active], 4'(STAGE_ID)), 1'b1, fields_of(ent));
     repeat (6) lookup_random_resident();
+    drain();
+    planned_done++;
+  endtask
+
+  // salu instruction 0 of the shadow bank
+  task automatic salu_program(input int unit, input cont_idx_t cont, input logic [31:0] value);
+    logic [31:0] ctrl;
+    logic [11:0] base;
+    logic bank;
+    bank = !active_img;
+    base = SREG_SALU + 12'(64 * unit);
+    // one 32-bit cell, lo set to C0 under every condition, new lo out
+    ctrl = '0;
+    ctrl[1:0] = 2'd2;
+    ctrl[15:13] = 3'd1;
+    ctrl[23:21] = 3'd3;
+    ctrl[27:24] = 4'hF;
+    reg_write_plain(base, ctrl);
+    reg_write_plain(base + 12'h004, value);
+    reg_write_plain(base + 12'h008, 32'd0);
+    reg_write_plain(base + 12'h00C, {16'd0, 8'(cont), 8'd0});
+    reg_read_check(base, ctrl);
+    reg_read_check(base + 12'h004, value);
+    reg_read_check(base + 12'h00C, {16'd0, 8'(cont), 8'd0});
+    cfg_img[bank].salu_cont[unit]  = cont;
+    cfg_img[bank].salu_value[unit] = value;
+  endtask
+
+  task automatic action_map_write(input int action, input logic [7:0] entry);
+    logic bank;
+    logic [31:0] word;
+    logic [11:0] offset;
+    bank = !active_img;
+    cfg_img[bank].action_map[action] = entry;
+    for (int i = 0; i < 4; i++) word[8*i+:8] = cfg_img[bank].action_map[4*(action/4)+i];
+    offset = SREG_ACTION_MAP + 12'(4 * (action / 4));
+    reg_write_plain(offset, word);
+    reg_read_check(offset, word);
+  endtask
+
+  // both salus and the meter on a keyless table, among control slots of this stage and the next
+  task automatic phase_stateful();
+    fields_t miss;
+    miss = '{res_idx: 14'h0155, ad_addr: 12'h012, action: 5'd22};
+    program_shadow(MATCH_KEYLESS, 1'b1, 16, 4'd7, 4'd8, miss, 32'h1111_2222, 32'h3333_4444, 11'h7FF,
+                   11'h000, 11'h7FF, 11'h000, 256, 7);
+    salu_program(0, cont_idx_t'(W_BASE + 17), $urandom());
+    salu_program(1, cont_idx_t'(H_BASE + 40), $urandom());
+    // salu 0 and salu 1 on instruction 0, and the meter
+    action_map_write(int'(miss.action), 8'b1010_0100);
+    flip_and_settle();
+    for (int i = 0; i < 400; i++) begin
+      slot_t s;
+      logic [3:0] next;
+      int pick;
+      next = ($urandom_range(7) == 0) ? 4'(STAGE_ID + 1) : 4'(STAGE_ID);
+      s = packet_for(random_key(), cfg_img[sw_active], next);
+      if ($urandom_range(3) == 0) s.phv.data.h[C_PKT_LEN-H_BASE][13:0] = '0;
+      push(s);
+      pick = $urandom_range(7);
+      unique case (pick)
+        0: push_ctrl(OP_READ, TBL_ACTION_DATA, $urandom_range(63), random_data());
+        1: push_ctrl(OP_READ, TBL_EXACT, $urandom_range(2 * EXACT_ROWS - 1), random_data());
+        2: push(ctrl_slot(OP_READ, TBL_METER, $urandom_range(METER_ROWS - 1), '0, STAGE_ID + 1));
+        3: push_ctrl(OP_WRITE, TBL_METER, $urandom_range(METER_ROWS - 1), '0);
+        default: ;
+      endcase
+    end
     drain();
     planned_done++;
   endtask
@@ -1163,11 +1391,12 @@ module tb;
     active_img = 1'b0;
     sw_active = 1'b0;
     table_live = 1'b1;
+    live_any = 1'b0;
     last_key = '0;
     for (int b = 0; b < 2; b++) begin
       cfg_img[b] = '{
           enable: 1'b0,
-          kind: 2'd0,
+          kind: 3'd0,
           key_len: 5'd0,
           hit_next: 4'd0,
           miss_next: 4'd0,
@@ -1175,7 +1404,10 @@ module tb;
           seed: '{0, 0},
           mask: '{0, 0},
           base: '{0, 0},
-          sel: '{default: 0}
+          sel: '{default: 0},
+          action_map: '{default: 0},
+          salu_cont: '{default: 0},
+          salu_value: '{default: 0}
       };
       for (int s = 0; s < STASH_ENTRIES; s++) begin
         stash_img[b][s] = '0;
@@ -1219,6 +1451,7 @@ module tb;
     phase_read_clear();
     phase_init_row();
     phase_kinds();
+    phase_stateful();
     drain();
     check_rams();
     running = 1'b0;
@@ -1229,17 +1462,19 @@ module tb;
     $display(
         "reads %0d, read-and-clear %0d, unclaimed %0d, flips %0d, ring %0d, fetches %0d, skipped %0d",
         n_reads, n_read_clear, n_unclaimed, n_flip, n_ring, n_fetch, n_skip);
-    $display("ram rows compared %0d", n_ram_rows);
+    $display("ram rows compared %0d, salu outputs %0d, colors %0d (green %0d)", n_ram_rows,
+             n_salu_out, n_color, n_green);
     if (n_moving == 0 || n_dup == 0 || n_read_clear < 6 || n_unclaimed < 10 || n_flip < 8 ||
-        n_skip == 0 || n_fetch == 0 || n_init_check < 2 ||
+        n_skip == 0 || n_fetch == 0 || n_init_check < 2 || n_salu_out == 0 || n_green == 0 ||
+        n_green == n_color ||
         n_ram_rows != 2 * EXACT_ROWS + AD_ROWS + NUM_ACTIONS * VLIW_CHUNKS) begin
       $error("coverage of the plan incomplete");
       errors++;
     end
-    if (errors == 0 && planned_done == 10) begin
+    if (errors == 0 && planned_done == 11) begin
       $display("PASS");
     end else begin
-      $error("FAIL: %0d errors, %0d of 10 phases", errors, planned_done);
+      $error("FAIL: %0d errors, %0d of 11 phases", errors, planned_done);
     end
     $finish;
   end
