@@ -960,6 +960,20 @@ below in the two-core CI run of commit 11e1058.
      - 0
      -
 
+Twenty-four rows have the ``exact`` bench, which drives a whole stage, as
+their test: M47 to M51, M53, M62 to M68, M79, M80, M86, M87, M96, M103 and
+M115 to M119. ``make mutants`` with these rows, on
+commit d8bfba1 with the new test column and two simulations at a time, killed
+all 24 in 2.0 minutes. Each row took 0.6 to 17.4 s of processor time in the
+simulator, 179 s in all. On their top-level tests the 19 rows before M115 took
+3.9 to 179 s each and 2,205 s in all, measured one at a time beside other work
+at load averages of 5 to 22, and M115 to M119 took 72 to 278 s of wall time
+each in the run above. The five rows that keep a top-level test are M108,
+killed within 5 s by an assertion in the first clocks of ``top_l2l3_ci``, the
+proved rows M52, M54 and M109, and the waived M97. No test kills any of the
+eight proved rows. Each survived its named test, and M52 and M54 also the
+``exact`` bench.
+
 M97 is waived. It widens the reset loop of the stage-bus taps to a tap that
 does not exist. With every submodule of the stage as a black box, both copies
 elaborate to the same netlist, but eqy gives no answer on the stage within the

@@ -2367,11 +2367,15 @@ with ``shuf`` across the units by ``dv/mutants/draw.py``. The first 30 were
 drawn over the units built first, and later draws added rows for each unit as
 it was built and for the lines that a rework changed (``--since``). A row
 gives the file, the line, the old and the new text, and the test that catches
-it. That test is the shortest one seen to kill the row: the unit bench where
-the row's unit has one, and otherwise a top-level test, ``top_table_bounds``
-where it kills the row. The line number is where the line stood when the
-table was last updated, and the runner applies a row to the nearest line
-that holds its old text.
+it. That test is the shortest one seen to kill the row, a unit bench where
+one does and otherwise a top-level test. The stage has no bench of its own,
+but the ``exact`` bench drives a whole stage, so it is the test of the rows in
+the stage's decode, register, state and result logic and of M103 in the
+package. Five rows keep a top-level test. M108 lies in ``pzl_core.sv``, which
+no unit bench builds. M52, M54 and M109 are proved equivalent and M97 is
+waived (see below), and no test kills them. The line number is where the line
+stood when the table was last updated, and the runner applies a row to the
+nearest line that holds its old text.
 
 A row leaves the table only when it does not build, or when its line is gone
 and no other line does the same job. When a rework rewrites the line of a
@@ -2473,10 +2477,11 @@ M100 to M103 were drawn (``--since``) on the lines that the ternary region
 added. The draw found candidate lines only in the region mask of
 ``pzl_ternary.sv`` and in the ``clipped`` function of ``pzl_cfg_pkg``, since
 the stage's new register decode and wiring hold no operator of the list.
-M100 and M101 are killed by the ``ternary`` bench and M103 by
-``top_ternary_flip``. M102 widens the loop of the region mask function by
-one entry, whose mask bit falls past the end of the mask, and is proved on
-``pzl_ternary`` with its two entry banks, encoder and RAM as black boxes.
+M100 and M101 are killed by the ``ternary`` bench and M103 by the ``exact``
+bench, which reads ``TERN_RANGE.clipped`` at the ends of the region. M102
+widens the loop of the region mask function by one entry, whose mask bit
+falls past the end of the mask, and is proved on ``pzl_ternary`` with its two
+entry banks, encoder and RAM as black boxes.
 
 M104 to M109 were drawn (``--since``) on the lines of the egress admission and
 the pipeline core. M104 and M105 clear the valid bit of an egress-only
