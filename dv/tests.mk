@@ -97,6 +97,7 @@ TEST.top_ternary_flip := $(TOP_FILES) tb 73 -initreg random:73 +TEST=ternary_fli
 TEST.top_held_release := $(TOP_FILES) tb 74 -initreg random:74 +TEST=held_release +seed=74
 TEST.top_ternary_edges := $(TOP_FILES) tb 75 -initreg random:75 +TEST=ternary_edges +seed=75
 TEST.top_live_timing := $(TOP_FILES) tb 76 -initreg random:76 +TEST=live_timing +seed=76
+TEST.top_reset_ring := $(TOP_FILES) tb 77 -initreg random:77 +TEST=reset_ring +seed=77 +max_cycles=10000
 
 # the formal checkers of dv/sva bound into the whole top, for every test above
 TOP_SVA_FILES := dv/tb/top_sva_tb.f
@@ -108,6 +109,7 @@ $(foreach t,$(TOP_FULL_TESTS),$(eval TEST.$(t)_sva := $(TOP_SVA_FILES) $(wordlis
 EGRESS_FILES := dv/tb/egress_tb.f
 TEST.top_egress_reset := $(EGRESS_FILES) tb 81 -initreg random:81 +TEST=egress_reset +seed=81
 TEST.top_egress_reset_2state := $(EGRESS_FILES) tb 87 --two-state=random:87 --two-state-module pzl_egress_top +TEST=egress_reset +seed=87
+TEST.top_egress_reset_ring := $(EGRESS_FILES) tb 88 -initreg random:88 +TEST=reset_ring +seed=88 +max_cycles=10000
 
 # ingress, TM model and egress joined, on the system bench; the long form wraps the time stamps
 SYSTEM_FILES := dv/tb/system/system_tb.f

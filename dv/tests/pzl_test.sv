@@ -689,6 +689,7 @@ module pzl_test
   `include "pzl_test_live.svh"
   `include "pzl_test_egress.svh"
   `include "pzl_test_egress_reset.svh"
+  `include "pzl_test_reset_ring.svh"
 
   initial begin
     bit found;
@@ -736,6 +737,7 @@ module pzl_test
         if (!found) dispatch_live(test_name, found);
         if (!found) dispatch_egress(test_name, found);
         if (!found) dispatch_egress_reset(test_name, found);
+        if (!found) dispatch_reset_ring(test_name, found);
         if (!found) begin
           $error("test: unknown test %s", test_name);
           $finish;
