@@ -285,6 +285,9 @@ task automatic rr_case(input int unsigned unit, input bit write, input int offse
   logic   [ 1:0] resp;
   longint        taken;
   longint        reset_clock;
+  string         kind;
+  kind = "read";
+  if (write) kind = "write";
   addr    = rr_addr(unit);
   dropped = rr_new_value(unit);
   @(negedge tb.clk);
@@ -309,21 +312,17 @@ task automatic rr_case(input int unsigned unit, input bit write, input int offse
   join
   expect_that(tb.cycle == reset_clock, $sformatf(
               "stimulus: %s of %05h taken in clock %0d, reset due in clock %0d came in %0d",
-              write ? "write" : "read",
+              kind,
               addr,
               taken,
               reset_clock,
               tb.cycle
               ));
   expect_that(rr_b_q.size() == 0 && rr_r_q.size() == 0, $sformatf(
-              "stimulus: %s of %05h answered before the reset in clock %0d",
-              write ? "write" : "read",
-              addr,
-              tb.cycle
-              ));
+              "stimulus: %s of %05h answered before the reset in clock %0d", kind, addr, tb.cycle));
   $display(
       "test: reset_ring %s of %s %05h taken in clock %0d, reset in clock %0d (%0d from its meeting)",
-      write ? "write" : "read", rr_name(unit), addr, taken, tb.cycle, offset);
+      kind, rr_name(unit), addr, taken, tb.cycle, offset);
   rr_cases++;
   rr_reset(unit);
 endtask
