@@ -337,13 +337,18 @@ task automatic test_reset_ring();
   tb.u_src.gap_pct = 0;
   tb.u_sink.ready_pct = 100;
   tb.u_tm.grant_enable = 1'b0;
-  tb.u_tm.release_credit = 1'b1;
   rr_emit_offset = 12'(4 * $urandom_range(EMIT_ENTRIES - 1, 0));
   foreach (rr_value_now[unit]) rr_value_now[unit] = rr_reset_value(unit);
   rr_watch = 1'b1;
 
-  // power-up from the random start state, reset low from time 0 through the first edge
-  repeat (power_clocks) @(posedge tb.clk);
+  // power-up from the random start state, reset low from time 0, with the TM model's credit
+  // for the first clock after it set in the last reset clock
+  if (power_clocks > 1) begin
+    repeat (power_clocks - 1) @(posedge tb.clk);
+    @(negedge tb.clk);
+  end
+  tb.u_tm.release_credit = 1'b1;
+  @(posedge tb.clk);
   @(negedge tb.clk);
   tb.rst_n = 1'b1;
   tb.u_drv.forget();
