@@ -296,9 +296,8 @@ module pzl_stage_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_ring.valid == $past(i_ring.valid))
   else $error("pzl_stage_cfg: ring transaction lost or invented");
   a_ack_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_ring.valid && i_ring.ack
-  ) |-> o_ring.ack)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ring.valid && i_ring.ack |=> o_ring.ack)
   else $error("pzl_stage_cfg: ring ack dropped");
 `endif
 

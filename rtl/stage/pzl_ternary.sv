@@ -447,9 +447,7 @@ module pzl_ternary
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_look |-> (i_chained == i_region[i_bank].chained))
   else $error("pzl_ternary: lookup chained unlike its bank's region");
   a_region_current :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_look
-  ) |-> (region_m3 == region_mask(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_look |=> (region_m3 == region_mask(
       i_region[bank_r]
   )))
   else $error("pzl_ternary: lookup gated by a stale region mask");
