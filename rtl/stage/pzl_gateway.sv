@@ -107,8 +107,23 @@ module pzl_gateway
   assign unused_cfg = ^i_cfg.skip_next;
 
 `ifndef SYNTHESIS
+  // clocks since reset, for the outcome check
+  logic [1:0] history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_r <= '0;
+    end else if (history_r != 2'd3) begin
+      history_r <= history_r + 2'd1;
+    end
+  end
+
+  // The outcome is checked from the third clock after reset. In the two before, the
+  // enable, table and compare registers still carry settings of the reset clock or earlier,
+  // which are unknown after a power-up reset of one clock.
   a_skip_or_bit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_skip && o_bit))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (history_r == 2'd3) |-> !(o_skip && o_bit))
   else $error("pzl_gateway: skip and predicate bit both set");
   a_disabled_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !enable_rr |=> !o_skip && !o_bit)
