@@ -67,23 +67,27 @@ module pzl_ternary_sva
   // The entry followed is taken in reset and held. The proof leaves the
   // choice free, so it holds for every entry. The formal tool does not take
   // the anyconst attribute here, so the choice is latched instead. In
-  // simulation a new entry is drawn at every reset.
+  // simulation a new entry is drawn at every reset, at the reset edge itself,
+  // because a draw registered a clock earlier is still unknown when the first
+  // reset lasts one clock.
   logic [IDX_W-1:0] followed;
 `ifdef FORMAL
   (* anyseq *) logic [IDX_W-1:0] choice;
-`else
-  logic [IDX_W-1:0] choice;
-
-  always_ff @(posedge i_clk) begin
-    choice <= IDX_W'($urandom);
-  end
-`endif
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       followed <= choice;
     end
   end
+`else
+  always_ff @(posedge i_clk) begin
+    logic [IDX_W-1:0] choice;
+    choice = IDX_W'($urandom);
+    if (!i_rst_n) begin
+      followed <= choice;
+    end
+  end
+`endif
 
   // both entries of the followed pair, written in slot order
   tern_entry_t                  wentry;
