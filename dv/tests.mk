@@ -140,7 +140,8 @@ CI_TESTS := $(UNIT_TESTS) \
   top_ternary top_gateway top_dep_refused top_salu_distances top_salu_ctrl_race \
   top_counters_meters top_stateful_idle top_random_program_ci_s3 top_reset_traffic_ci \
   top_errors_ci top_parser_rewrite_ci top_err_clear_race top_setting_change top_table_bounds \
-  top_table_meet top_ternary_flip_ci top_l2l3_ci_sva top_egress_reset top_egress top_system
+  top_table_meet top_ternary_flip_ci top_l2l3_ci_sva top_egress_reset top_egress top_system \
+  top_reset_ring
 
 # make coverage: every unit bench and the top-level tests of the CI list that, together,
 # hit every line, branch and cover point that the whole CI list hits in Verilator. The
