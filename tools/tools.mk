@@ -83,6 +83,9 @@ PNR_RUN = $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$(shell command -v $(PNR_TOOL)) \
   SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(PNR_CORES)
 
+# worst setup slack of each netlist from the FLOW-040 note of its log, NAME=LOG each
+SYNTH_SLACK_CHECK = python3 $(TOOLS_DIR)check_slack.py synth
+
 TOOL_VERSIONS = $(SIM_TOOL) --version; $(SYNTH_TOOL) --version; $(PNR_TOOL) -version; $(EQUIV_TOOL) --version
 
 # two stage netlists joined at the stage bus, buffered and timed as one design by the router:
@@ -92,3 +95,7 @@ BOUNDARY_LEFS = $(ASAP7_LEF_DIR)/asap7_tech_1x_201209.lef $(ASAP7_LEF_DIR)/asap7
   $(foreach m,$(MACRO_NAMES),$(ASAP7_LEF_DIR)/$(m).lef)
 BOUNDARY_RUN = PZL_DRIVER=$(1) PZL_RECEIVER=$(2) PZL_OUT=$(3) PZL_DRIVER_INDEX=$(4) PZL_SDC=$(SDC) \
   PZL_LEFS="$(BOUNDARY_LEFS)" PZL_LIBS="$(SYNTH_LIBS)" $(PNR_TOOL) -no_init -exit syn/stage_boundary.tcl
+
+# worst setup slack through each join and over the pair from the router's slack_only reports:
+# the allowance in ps, then NAME=REPORT each
+BOUNDARY_SLACK_CHECK = python3 $(TOOLS_DIR)check_slack.py boundary
