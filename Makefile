@@ -206,7 +206,9 @@ include dv/verilator.mk
 # takes 8 to 11 GB and their equivalence checks 10 to 17 GB. The stage runs last.
 SYNTH_ORDER := pzl_parser_engine pzl_parser_config $(TOPS) pzl_stage pzl_stage_first
 
+# every netlist is built and proved before the slack check, so a miss in one does not stop the rest
 synth: $(foreach unit,$(SYNTH_ORDER),.WAIT $(BUILD)/synth/$(unit)/equiv.done)
+	$(SYNTH_SLACK_CHECK) $(foreach unit,$(SYNTH_ORDER),$(unit)=$(BUILD)/synth/$(unit)/synth.log)
 
 # unit, black boxes, file list
 define synth_rules
@@ -233,6 +235,7 @@ $(foreach unit,$(UNIT_ALONE),$(eval $(call synth_rules,$(unit),,$(TOP_F))))
 synth-unit:
 	@test -n "$(U)" || { echo "synth-unit: name the module, U=name"; exit 1; }
 	@$(MAKE) --no-print-directory $(BUILD)/synth/$(U)/equiv.done
+	$(SYNTH_SLACK_CHECK) $(U)=$(BUILD)/synth/$(U)/synth.log
 
 # Every stage takes its index on a tied input, so one netlist serves stages 1 to 11.
 # Stage 0 has no dependency select at its entry and is built a second time with
@@ -256,11 +259,13 @@ BOUNDARY_PAIRS ?= s0_s1 s1_s1
 STAGE0_NETLIST := $(STAGE_VARIANT)/out/pzl_stage.v
 STAGE1_NETLIST := $(BUILD)/synth/pzl_stage/out/pzl_stage.v
 
+# A path through the join must keep the wire allowance of the constraints as setup slack,
+# because the joined netlists have no wire between the stages, and every path of the pair 0.
+WIRE_ALLOWANCE := $(shell sed -n 's/^set wire_allowance \([0-9][0-9.]*\)$$/\1/p' $(SDC))
+
 boundary-timing: $(foreach pair,$(BOUNDARY_PAIRS),$(BOUNDARY)/$(pair)/boundary_timing.txt)
-	@for pair in $(BOUNDARY_PAIRS); do \
-	  worst=$$(awk '/^-+$$/ { getline; print; exit }' $(BOUNDARY)/$$pair/boundary_timing.txt); \
-	  test -n "$$worst" || { echo "boundary-timing: no timed path across the boundary in $$pair"; exit 1; }; \
-	  echo "$$pair: worst across the boundary: $$worst"; done
+	@test -n "$(WIRE_ALLOWANCE)" || { echo "boundary-timing: no wire allowance in $(SDC)"; exit 1; }
+	$(BOUNDARY_SLACK_CHECK) $(WIRE_ALLOWANCE) $(foreach pair,$(BOUNDARY_PAIRS),$(pair)=$(BOUNDARY)/$(pair)/boundary_timing.txt)
 
 # driver netlist, receiver netlist, pair folder, driver's stage index
 define boundary_rule

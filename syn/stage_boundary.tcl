@@ -80,3 +80,13 @@ report_checks -through $crossing -path_delay max -group_path_count 20 -format en
 report_checks -through $crossing -path_delay max -fields {slew cap fanout} -digits 1 >> $report
 report_checks -path_delay max -group_path_count 5 -format end >> $report
 report_check_types -max_slew -max_capacitance -max_fanout >> $report
+
+# worst setup slack through the join and over the whole pair, last in the report for the check
+set fh [open $report a]
+puts $fh "slack_join"
+close $fh
+report_checks -through $crossing -path_delay max -format slack_only -digits 1 >> $report
+set fh [open $report a]
+puts $fh "slack_pair"
+close $fh
+report_checks -path_delay max -format slack_only -digits 1 >> $report
