@@ -12,6 +12,38 @@ foreach pzl_corner $::env(CORNERS) {
   report_checks -path_delay min -scenes $pzl_corner -format slack_only -digits 1 >> $pzl_report
 }
 
+# reset paths from i_rst_n, with the count of timed endpoints against the endpoints it reaches
+set pzl_reset [get_ports -quiet i_rst_n]
+set pzl_file [open $pzl_report a]
+if { [llength $pzl_reset] == 0 } {
+  puts $pzl_file "reset_port none"
+} else {
+  # the walk returns the port itself where it drives nothing
+  set pzl_reached 0
+  foreach pzl_pin [get_fanout -from $pzl_reset -endpoints_only -flat] {
+    if { [get_full_name $pzl_pin] ne "i_rst_n" } {
+      incr pzl_reached
+    }
+  }
+  puts $pzl_file "reset_endpoints $pzl_reached"
+  foreach pzl_corner $::env(CORNERS) {
+    foreach {pzl_kind pzl_delay} {setup max hold min} {
+      set pzl_slacks {}
+      foreach pzl_end [find_timing_paths -from $pzl_reset -path_delay $pzl_delay -scenes $pzl_corner \
+          -group_path_count 1000000 -endpoint_path_count 1] {
+        lappend pzl_slacks [expr {[$pzl_end slack] * 1e12}]
+      }
+      if { [llength $pzl_slacks] == 0 } {
+        puts $pzl_file "reset_$pzl_kind $pzl_corner untimed 0"
+      } else {
+        puts $pzl_file [format "reset_%s %s %.1f %d" $pzl_kind $pzl_corner \
+          [tcl::mathfunc::min {*}$pzl_slacks] [llength $pzl_slacks]]
+      }
+    }
+  }
+}
+close $pzl_file
+
 # clock tree and register figures behind the ports' minimum delays, in ps
 set pzl_lines {}
 foreach pzl_corner $::env(CORNERS) {

@@ -5,7 +5,8 @@ Usage: pnr_report.py BUILD_PNR_DIR UNIT...
 
 Exits 1 when a report is missing or a line is not understood, and when a unit
 has negative slack, an unrouted net, a routing DRC violation or no equivalence
-proof.
+proof. The reset port's paths must be timed to every endpoint that it reaches,
+at both corners, with no negative slack.
 """
 
 import re
@@ -35,6 +36,19 @@ def parse_final(path):
         if not text or set(text) == {"-"} or text.startswith("Group"):
             continue
         if text.startswith("design "):
+            continue
+        if text == "reset_port none":
+            figures["reset_port"] = False
+            continue
+        match = re.fullmatch(r"reset_endpoints (\d+)", text)
+        if match:
+            figures["reset_endpoints"] = int(match.group(1))
+            continue
+        match = re.fullmatch(r"reset_(setup|hold) (\w+) (untimed|" + NUMBER[1:-1] + r") (\d+)", text)
+        if match:
+            kind, name, slack, count = match.groups()
+            figures[f"reset_{kind}_{name}"] = None if slack == "untimed" else float(slack)
+            figures[f"reset_{kind}_count_{name}"] = int(count)
             continue
         match = re.fullmatch(r"corner (\w+)", text)
         if match:
@@ -74,7 +88,30 @@ def parse_final(path):
     ]:
         if key not in figures:
             raise ReportError(f"{path}: no {key}")
+    if figures.get("reset_port", True):
+        keys = ["reset_endpoints"] + [f"reset_{kind}_{c}" for c in CORNERS for kind in ("setup", "hold")]
+        for key in keys:
+            if key not in figures:
+                raise ReportError(f"{path}: no {key}")
     return figures
+
+
+def reset_faults(figures):
+    """Why the reset paths fail, or an empty list. A reset port that reaches no endpoint has no path."""
+    if not figures.get("reset_port", True) or figures["reset_endpoints"] == 0:
+        return []
+    faults = []
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            slack = figures[f"reset_{kind}_{corner}"]
+            count = figures[f"reset_{kind}_count_{corner}"]
+            if slack is None:
+                faults.append(f"{kind} {corner} untimed")
+            elif slack < 0:
+                faults.append(f"{kind} {corner} negative")
+            if count < figures["reset_endpoints"]:
+                faults.append(f"{kind} {corner} times {count} of {figures['reset_endpoints']} endpoints")
+    return faults
 
 
 def count_drc(path):
@@ -134,6 +171,7 @@ def main():
     )
     print(header)
     clocks = []
+    resets = []
     for unit in sys.argv[2:]:
         try:
             f = unit_figures(root, unit)
@@ -151,9 +189,28 @@ def main():
                 f"{unit:<18} {f['latency_min_BC']:>5.1f} to {f['latency_max_BC']:>5.1f}"
                 f" {f['hold_time_BC']:>9.1f} {f.get('clock_to_output_min', float('nan')):>9.1f}"
             )
+        faults = reset_faults(f)
+        if not f.get("reset_port", True):
+            resets.append(f"{unit:<18} no reset port")
+        elif f["reset_endpoints"] == 0:
+            resets.append(f"{unit:<18} {0:>9}  no path")
+        else:
+            cells = []
+            for c in CORNERS:
+                for kind in ("setup", "hold"):
+                    slack = f[f"reset_{kind}_{c}"]
+                    cells.append(f"{'untimed' if slack is None else format(slack, '.1f'):>9}")
+            resets.append(
+                f"{unit:<18} {f['reset_endpoints']:>9} {' '.join(cells)}" + (f"  {', '.join(faults)}" if faults else "")
+            )
         slacks = [f[f"{kind}_{c}"] for c in CORNERS for kind in ("setup", "hold")]
-        if min(slacks) < 0 or f["unrouted_nets"] or f["drc"] or not f["equiv"]:
+        if min(slacks) < 0 or f["unrouted_nets"] or f["drc"] or not f["equiv"] or faults:
             failed = True
+    if resets:
+        print(
+            f"\n{'reset (i_rst_n)':<18} {'endpoints':>9} {'setup WC':>9} {'hold WC':>9} {'setup BC':>9} {'hold BC':>9}"
+        )
+        print("\n".join(resets))
     if clocks:
         print(f"\n{'fast corner (BC)':<18} {'clock latency':>14} {'hold time':>9} {'clk to Q':>9}")
         print("\n".join(clocks))

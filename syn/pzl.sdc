@@ -4,6 +4,8 @@ set clock_period 2778
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks core_clk]
 
+# The reset port is among these and takes the same budgets, because the reset is synchronous
+# and its tree is timed like any other data path.
 set data_inputs [all_inputs -no_clocks]
 
 # Default budgets: a port of any other unit may face logic on both sides, so each side keeps
@@ -54,7 +56,3 @@ if {[llength $boundary_outputs] > 0} {
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
-
-# The reset tree is unbuffered until placement, so the reset is left untimed
-# here and checked after clock tree synthesis.
-set_false_path -from [get_ports i_rst_n]
