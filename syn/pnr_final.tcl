@@ -18,7 +18,7 @@ set pzl_file [open $pzl_report a]
 if { [llength $pzl_reset] == 0 } {
   puts $pzl_file "reset_port none"
 } else {
-  # the walk returns the port itself where it drives nothing
+  # the port itself is no endpoint of its own paths
   set pzl_reached 0
   foreach pzl_pin [get_fanout -from $pzl_reset -endpoints_only -flat] {
     if { [get_full_name $pzl_pin] ne "i_rst_n" } {
