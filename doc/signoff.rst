@@ -41,20 +41,27 @@ only where the sections below say.
      - every test run on it passed
    * - Synthesis
      - ``make synth``, ``make synth-unit``
-     - see `Synthesis`_
-     - every netlist proved equal
+     - the steps of ``make synth`` on commit 8418f66, units alone earlier
+       (see `Synthesis`_)
+     - every netlist proved equal, and the slack check of ``make synth``
+       passed on all six
+   * - Stage-to-stage path
+     - ``make boundary-timing``
+     - the stage netlists of commit 8418f66
+     - both joins pass
    * - Layout
      - ``make pnr``
-     - see `Layout`_
-     - 16 of 16 units meet every figure
+     - commit 8418f66, the reset timed (see `Layout`_)
+     - 16 of 16 units meet every figure, the reset included
    * - Gate level, units
      - ``make gate``
-     - the routed netlists of ``make pnr`` with the current benches
-     - every run passes
+     - the routed netlists of commit 8418f66 with the current benches
+     - 16 of 16 runs pass
    * - Gate level, one netlist in a top-level test
      - ``make gate-top``
-     - the stage netlist with the selector and the egress admission netlist
-       (see `Gate level`_)
+     - the stage netlist of commit da0e8a9 and the egress admission netlist
+       of commit 0299c9d, both built with the reset untimed, and not run
+       again on the netlists of commit 8418f66 (see `Gate level`_)
      - every run passes
 
 The whole block at gate level, about 18 million cells, has not been
@@ -132,14 +139,22 @@ CI. The tools behind each target are named in ``tools/README.rst``.
        entry store, the rest of each top, and the stage twice (once for
        stages 1 to 11 and once as stage 0), each netlist proved equal to its
        RTL. A netlist is rebuilt when an RTL file or the constraints change.
+       Once every netlist is built and proved, the target fails where the
+       synthesis estimate of any netlist has negative slack or its log holds
+       no readable slack.
    * - ``make synth-unit U=module``
-     - One module alone, with its equivalence check.
+     - One module alone, with its equivalence check and the same slack
+       check.
    * - ``make boundary-timing``
      - The netlists of stage 0 and stage 1, and of two copies of stage 1,
        joined at the stage bus, buffered for pin load and timed as one
-       design.
+       design. It fails where a path through the join keeps less setup slack
+       than the wire allowance of the constraints (200 ps), where any path of
+       a pair has negative setup slack, or where a report is missing or
+       unreadable (see `Stage-to-stage path`_).
    * - ``make pnr``, ``make pnr-UNIT``
-     - Layout of the units in ``syn/units`` (see `Layout`_).
+     - Layout of the units in ``syn/units``, with the reset timed at both
+       corners (see `Layout`_).
    * - ``make gate``
      - The routed netlist of every laid-out unit under its own unit bench,
        from unknown state, and a reset bench of the control unit.
@@ -333,19 +348,19 @@ stage 0 has no dependency select at its entry.
      - Run
    * - Stage 0
      - ``make synth`` (stage step)
-     - 19
+     - 7
      - from a tap register of the dependency delay line to a stage-bus
        output
-     - 1,592,972
-     - 178,933
-     - commit da0e8a9
+     - 1,592,338
+     - 178,756
+     - commit 8418f66
    * - Stages 1 to 11 (one netlist, the stage index a tied input)
      - ``make synth`` (stage-1 step)
-     - 6.7
-     - from a request register of stateful ALU 0 to its predicate register
-     - 1,281,318
-     - 178,997
-     - commit da0e8a9
+     - 2
+     - within the token count of a meter
+     - 1,280,713
+     - 178,905
+     - commit 8418f66
    * - Selector alone
      - ``make synth-unit U=pzl_select``
      - 197
@@ -356,33 +371,33 @@ stage 0 has no dependency select at its entry.
      - the selector's current RTL
    * - Parser engine
      - ``make synth``
-     - 8
-     -
-     - 279,495
+     - 27
+     - from the context input to a compare register
+     - 277,409
      - 13,496
-     - commit 3481f4b
+     - commit 8418f66
    * - Parser entry store
      - ``make synth``
-     - 2.1
-     -
-     - 377,563
+     - 4
+     - from a staging register to an action end register
+     - 377,844
      - 100,172
-     - commit 3481f4b
+     - commit 8418f66
    * - Rest of the ingress top (stages and parser units as black boxes)
      - ``make synth`` (``pzl_top`` step)
-     - 5.4
+     - 2
      - from the output of a parser engine (a black box, taken to arrive at
        0.4 of the period) into the tail register of the parser
-     - 1,058,638
+     - 1,066,650
      - 153,729
-     - commit eca6156
+     - commit 8418f66
    * - Rest of the egress top (the same black boxes)
      - ``make synth`` (``pzl_egress_top`` step)
-     - 0.6
+     - 2
      - the same path
-     - 1,064,008
+     - 1,060,597
      - 154,637
-     - commit eca6156
+     - commit 8418f66
    * - Stateful ALU alone
      - ``make synth-unit U=...``
      - 20
@@ -413,70 +428,89 @@ stage 0 has no dependency select at its entry.
      - release 1.0
 
 Every netlist of the table was proved equal to its RTL. The parser engine is
-proved at its default parameters only.
+proved at its default parameters only. ``make synth`` fails where the slack of
+any of its netlists is negative (see the tools README for how the figure is
+read).
 
-The two stage rows come from the stage steps of ``make synth`` on commit
-da0e8a9, whose stage RTL, with the selector, is the current one. Stages 1 to
-11 took 8 minutes of synthesis (735 s of processor time, 8.2 GB) and 23 of
-proof, and stage 0 7 minutes (686 s, 8.5 GB) and 17 of proof, each ending
-equivalent. The parser engine and parse entry store rows come from one
-``make synth`` in a clean clone of commit 3481f4b, which ended with exit
-status 0 after 3,470 s with every step proved equal. The RTL of those units is
-unchanged since. The packages have gained the egress types and constants,
-which those units do not use. The two rest-of-top rows come from the
-``pzl_top`` and ``pzl_egress_top`` steps of ``make synth`` on commit eca6156,
-whose RTL differs from the current RTL only in formatting and in assertions,
-which synthesis does not read. Since then the pipeline core derives its
-``ID`` from its direction, the dequeue record's kind of copy has the package's
-type and the admission unit's index names changed. These steps were not run
-again on that RTL. The rest of the ingress top gives the same cell
-and register counts as before the pipeline core was added. The ternary block
-alone ran on the RTL of release 1.0. The stateful ALU, meter and counter rows
-come from earlier runs of the same RTL of those units, made before the region
+The rows of commit 8418f66 come from the steps of ``make synth`` run one at a
+time, each a make call of its own, with the reset timed like the data inputs.
+The table below gives their wall times and peak memory. Every proof ended
+``EQUIVALENT``, and ``make synth`` then ended with exit status 0, its slack
+check reading 27, 4, 2, 2, 2 and 7 ps for the parser engine, the parse entry
+store, the ingress and egress tops and the two stage builds. The selector,
+stateful ALU, meter, counter and ternary rows come from earlier runs with the
+reset excluded from timing, and were not run again. The ternary block alone ran on the RTL of release 1.0, and the stateful
+ALU, meter and counter rows on the same RTL of those units before the region
 was added to the packages.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Step on commit eca6156
+   * - Step on commit 8418f66
      - Synthesis
      - Proof
-     - Peak memory
+     - Peak memory (synthesis, proof)
+   * - ``pzl_parser_engine``
+     - 68 s
+     - 135 s
+     - 2.0 GB, 5.3 GB
+   * - ``pzl_parser_config``
+     - 68 s
+     - 143 s
+     - 2.6 GB, 5.7 GB
    * - ``pzl_top``
-     - 195 s
-     - 379 s
-     - about 10.6 GB, the proof 11.6 to 12.0 GB
+     - 226 s
+     - 656 s
+     - 10.4 GB, 11.9 GB
+   * - ``pzl_stage`` (stages 1 to 11)
+     - 305 s
+     - 920 s
+     - 8.2 GB, 13.5 GB
+   * - ``pzl_stage`` (stage 0)
+     - 286 s
+     - 758 s
+     - 8.5 GB, 12.7 GB
    * - ``pzl_egress_top``
-     - 293 s
-     - 610 s
-     - about 10.6 GB, the proof 11.6 to 12.0 GB
+     - 230 s
+     - 477 s
+     - 10.4 GB, 11.6 GB
 
 Stage-to-stage path
 -------------------
 
 ``make boundary-timing`` joins the stage netlists at the stage bus, buffers
 them for pin load and times them as one design, with zero-length wires and
-ideal clocks. The target is one period less a wire allowance of 200 ps, which
-stands for the placed wires that the figure does not use.
+ideal clocks. In the constraints a stage's boundary inputs arrive 825 ps
+after the edge (a driver share of 625 ps and the wire allowance of 200 ps),
+and its boundary outputs must be valid 2,153 ps before the next edge (one
+period less the driver share). The driver's logic is thus given 625 ps, the
+receiver's logic the period less 825 ps, and the 200 ps allowance is given to
+neither. The join has no wire and no port delay, so every path through it
+must keep at least 200 ps of setup slack, counted with the 50 ps clock
+uncertainty, and every other path of the pair must keep 0 ps or more. Hold is
+not checked across the join.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 20 50
 
    * - Join
-     - Spare time
-     - Worst endpoint
+     - Slack through the join
+     - Slack of the whole pair
    * - Stage 0 to stage 1
-     - 1,565.5 ps
-     - on the configuration ring
+     - 1,448.8 ps
+     - 457.4 ps
    * - Stage 1 to stage 2 (two copies of stage 1)
-     - 1,565.9 ps
-     - on the configuration ring
+     - 1,441.7 ps
+     - 457.4 ps
 
-The next worst endpoint keeps 1,570 ps. These joins ran on the stage
-netlists of commit 3481f4b and were not run again with the selector's stage
-netlists.
+Both joins pass. The worst path through each join runs from a tap register of
+the dependency delay line in the driver to an overlay register of a stateful
+ALU in the receiver. The worst path of each pair lies inside the receiver, in
+the refill of a meter, and the reset paths of both stages are among those
+timed. The joins ran on the stage netlists of the table above, of commit
+8418f66, and ``make boundary-timing`` took 446 s (11.3 GB).
 
 Layout
 ======
@@ -487,31 +521,31 @@ sizes that its file gives, placed and routed by the stock OpenROAD flow with
 ``syn/config.mk`` and ``syn/pzl.sdc``, and timed after routing at the ASAP7
 slow (WC) and fast (BC) corners with the 2.778 ns clock and the separate
 minimum and maximum delays of the ports. Its routed netlist is proved equal to
-its RTL. RAMs are the macros of the platform. No timing exception is used
-beyond the false path of the SDC from the reset port.
+its RTL. RAMs are the macros of the platform.
+
+No timing exception is used in synthesis, in any step of the flow or in the
+reports. The reset ``i_rst_n`` is timed like the data inputs, with a maximum
+input delay of 555.6 ps (0.2 of the period) and a minimum of 80 ps. The reset
+is synchronous and reaches the control registers through their data logic, so
+synthesis and the flow time and buffer it as any other net, and no step
+before the clock tree needs an exception for it. At the floorplan the setup
+repair found no violation in twelve units, among them the control unit, whose
+reset reaches 1,200 endpoints. The counters, exact match, meters and stateful
+ALU showed setup violations there, with data registers as the worst
+endpoints, and whether reset paths were among them was not checked. Every unit meets the reset at both corners after routing.
 
 ``syn/pnr_report.py`` prints the figures below from the reports of the flow.
 It fails on a missing report, a line that it does not understand, negative
-slack, an unrouted net, a routing DRC violation or a missing proof.
+slack, an unrouted net, a routing DRC violation or a missing proof. It also
+fails where the reset's paths are untimed, negative, or timed to fewer
+endpoints at a corner than the port reaches.
 
-Every row was measured with the current port budgets (minimum input delay
-80 ps, minimum output delay -62 ps). The units whose RTL changed with the
-selector match kind were laid out on commit 18f87b6 with
-``make pnr-pzl_select`` (92 s), ``make pnr-pzl_exact`` (313 s) and
-``make pnr-pzl_stage_decode`` (228 s for layout and proof, its synthesis
-having run in an attempt stopped for want of memory). That commit holds the
-current RTL of these units, and the packages differ from the current ones only
-in the type of the copy kind field of the dequeue record, which these units do
-not use. Both admission builds were laid out on the current RTL, commit
-0299c9d, with ``make pnr-pzl_ingress`` (124 s) and
-``make pnr-pzl_ingress_egress`` (155 s), and their figures equal those of the
-runs before the renames to the digit. Each of these runs used four cores and
-ended with exit status 0. The control unit was laid out on the current RTL
-with ``make pnr-pzl_csr``, and its figures equal those of an earlier run to
-the digit. Every other row comes from one
-``make pnr`` in a clean clone of commit 3481f4b (2,590 s on four cores, exit
-status 0), and the RTL of those units is unchanged since. The layout covers
-16 of 16 units, and every unit meets every figure. Slacks are in ps, and the
+Every row comes from one run of ``make pnr-UNIT`` for each unit in turn, on
+commit 8418f66, whose RTL is the current one, with six cores
+(``PNR_CORES=6``) on a machine shared with other work. Each run ended with exit
+status 0 and its proof with ``EQUIVALENT``, and ``make pnr`` then passed on
+all 16 units. Every row was measured with the current port budgets (minimum
+input delay 80 ps, minimum output delay -62 ps). Slacks are in ps, and the
 area includes the RAM macros.
 
 .. list-table::
@@ -531,46 +565,46 @@ area includes the RAM macros.
      - Equivalence
    * - Control unit (``pzl_csr``)
      - full
-     - 5,981 / 10,533
-     - 1,088
-     - 312.5
-     - 25.7
-     - 439.2
-     - 6.6
+     - 5,954 / 10,693
+     - 1,094
+     - 317.5
+     - 27.6
+     - 441.1
+     - 6.3
      - 0
      - 0
      - proved
    * - Ingress admission (``pzl_ingress``)
      - full
-     - 17,043 / 35,010
-     - 3,785
-     - 1,427.6
-     - 37.3
-     - 1,542.1
-     - 2.6
+     - 17,049 / 35,101
+     - 3,810
+     - 1,304.9
+     - 44.6
+     - 1,469.1
+     - 5.9
      - 0
      - 0
      - proved
    * - Egress admission (``pzl_ingress`` with ``DIRECTION`` egress, laid
        out as ``pzl_ingress_egress``)
      - full
-     - 18,393 / 44,972
-     - 4,760
-     - 1,333.4
-     - 60.5
-     - 1,501.4
+     - 18,395 / 43,782
+     - 4,707
+     - 1,257.0
+     - 49.7
+     - 1,451.1
      - 5.5
      - 0
      - 0
      - proved
    * - Gateway (``pzl_gateway``)
      - full
-     - 26,140 / 34,172
-     - 2,927
-     - 1,190.3
-     - 27.1
-     - 1,706.8
-     - 8.1
+     - 26,182 / 34,010
+     - 2,905
+     - 1,120.8
+     - 35.1
+     - 1,683.8
+     - 7.0
      - 0
      - 0
      - proved
@@ -587,132 +621,288 @@ area includes the RAM macros.
      - proved
    * - Ternary block (``pzl_ternary``)
      - 16 of 256 entries
-     - 26,953 / 54,053
-     - 6,129
-     - 1,458.3
-     - 55.4
-     - 1,835.4
-     - 5.7
+     - 26,955 / 50,932
+     - 5,740
+     - 1,481.0
+     - 35.4
+     - 1,847.3
+     - 3.4
      - 0
      - 0
      - proved
    * - Stateful ALU (``pzl_salu``)
      - full
-     - 14,888 / 28,664
-     - 20,892
-     - 100.3
-     - 90.3
-     - 1,227.5
-     - 17.7
+     - 14,721 / 30,094
+     - 21,036
+     - 108.2
+     - 98.7
+     - 1,252.7
+     - 20.3
      - 0
      - 0
      - proved
    * - Meters (``pzl_meter``)
      - full
-     - 9,794 / 19,863
-     - 11,271
-     - 367.6
-     - 75.6
-     - 1,391.0
-     - 10.6
+     - 9,768 / 19,686
+     - 11,280
+     - 410.5
+     - 76.2
+     - 1,364.4
+     - 9.3
      - 0
      - 0
      - proved
    * - Exact match (``pzl_exact``)
      - full
-     - 11,010 / 40,277
-     - 60,167
-     - 586.7
-     - 95.6
-     - 1,196.8
-     - 7.2
+     - 11,033 / 40,007
+     - 60,152
+     - 486.8
+     - 102.8
+     - 1,123.9
+     - 7.8
      - 0
      - 0
      - proved
    * - Selector (``pzl_select``)
      - full
-     - 5,128 / 7,043
-     - 621
-     - 1,176.5
-     - 13.2
-     - 1,405.2
-     - 6.2
+     - 5,127 / 7,089
+     - 625
+     - 1,191.4
+     - 16.2
+     - 1,410.5
+     - 4.3
      - 0
      - 0
      - proved
    * - Counters (``pzl_counter``)
      - full
-     - 8,046 / 24,633
-     - 38,349
-     - 501.4
-     - 41.5
-     - 1,422.0
-     - 10.3
+     - 8,120 / 24,424
+     - 38,305
+     - 578.6
+     - 9.1
+     - 1,418.5
+     - 9.4
      - 0
      - 0
      - proved
    * - VLIW action unit (``pzl_vliw``)
      - 8 slots per container group
-     - 31,173 / 42,514
-     - 3,926
-     - 471
-     - 50
-     - 1,632
-     - 14
+     - 31,013 / 43,080
+     - 3,991
+     - 456.9
+     - 58.9
+     - 1,629.5
+     - 24.5
      - 0
      - 0
      - proved
    * - Parser engine (``pzl_parser_engine``)
      - 16 entries, 1 extraction, 64 slice bytes
-     - 36,431 / 126,572
-     - 13,831
-     - 616
-     - 66
-     - 1,449
-     - 4.6
+     - 36,032 / 122,638
+     - 13,419
+     - 786.5
+     - 48.8
+     - 1,511.4
+     - 5.1
      - 0
      - 0
      - proved
    * - Parse entry store (``pzl_parser_config``)
      - 16 of 256 entries
-     - 27,005 / 47,223
-     - 5,152
-     - 270
-     - 43
-     - 412
-     - 6.5
+     - 26,993 / 47,255
+     - 5,159
+     - 282.6
+     - 63.1
+     - 412.9
+     - 7.4
      - 0
      - 0
      - proved
    * - Deparser (``pzl_deparser``)
      - 4 of 128 emit entries
-     - 25,245 / 44,335
-     - 4,071
-     - 288
-     - 48
-     - 422
-     - 4.4
+     - 25,155 / 47,278
+     - 4,254
+     - 255.1
+     - 47.8
+     - 398.4
+     - 1.7
      - 0
      - 0
      - proved
    * - Digest (``pzl_digest``)
      - 2 of 8 types, 4 of 16 fields
-     - 16,565 / 26,337
-     - 3,816
-     - 207
-     - 70
-     - 378
-     - 4.7
+     - 16,615 / 26,349
+     - 3,818
+     - 221.4
+     - 77.3
+     - 378.1
+     - 10.4
      - 0
      - 0
      - proved
+
+The reset paths are part of every figure above. The table below gives them
+alone, with the count of endpoints that the reset reaches. At each corner
+every one of them is timed. The stage decode takes the reset for its
+assertions only, so its netlist has no reset path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 15 15 15 15
+
+   * - Unit
+     - Endpoints
+     - Reset setup WC
+     - Reset hold WC
+     - Reset setup BC
+     - Reset hold BC
+   * - Control unit
+     - 1,200
+     - 878.5
+     - 93.6
+     - 1,470.4
+     - 37.9
+   * - Ingress admission
+     - 2,163
+     - 1,304.9
+     - 46.2
+     - 1,469.1
+     - 20.0
+   * - Egress admission
+     - 2,163
+     - 1,257.0
+     - 62.4
+     - 1,451.1
+     - 25.9
+   * - Gateway
+     - 2
+     - 2,076.1
+     - 55.3
+     - 2,136.6
+     - 28.2
+   * - Stage decode
+     - 0
+     - no path
+     - no path
+     - no path
+     - no path
+   * - Ternary block
+     - 71
+     - 1,720.5
+     - 74.3
+     - 1,974.7
+     - 25.9
+   * - Stateful ALU
+     - 235
+     - 737.3
+     - 149.2
+     - 1,560.1
+     - 58.0
+   * - Meters
+     - 12
+     - 1,461.1
+     - 160.8
+     - 1,859.4
+     - 76.5
+   * - Exact match
+     - 1,324
+     - 486.8
+     - 275.0
+     - 1,403.7
+     - 117.6
+   * - Selector
+     - 12
+     - 1,978.5
+     - 43.0
+     - 2,087.6
+     - 30.5
+   * - Counters
+     - 6
+     - 668.5
+     - 464.5
+     - 1,559.1
+     - 211.1
+   * - VLIW action unit
+     - 289
+     - 1,400.5
+     - 84.2
+     - 1,836.0
+     - 50.9
+   * - Parser engine
+     - 7
+     - 1,891.2
+     - 118.2
+     - 2,076.4
+     - 51.5
+   * - Parse entry store
+     - 482
+     - 1,278.9
+     - 102.1
+     - 1,779.8
+     - 34.9
+   * - Deparser
+     - 131
+     - 1,222.3
+     - 125.6
+     - 1,429.3
+     - 50.1
+   * - Digest
+     - 484
+     - 848.9
+     - 165.2
+     - 1,258.8
+     - 72.3
+
+The wall times below cover synthesis, layout and proof of each unit, with the
+machine's load average between 5 and 22, and add up to 5,514 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 30 20
+
+   * - Unit
+     - Time (s)
+     - Unit
+     - Time (s)
+   * - Counters
+     - 778
+     - Control unit
+     - 185
+   * - Deparser
+     - 622
+     - Digest
+     - 834
+   * - Exact match
+     - 548
+     - Gateway
+     - 169
+   * - Ingress admission
+     - 111
+     - Egress admission
+     - 115
+   * - Meters
+     - 181
+     - Parse entry store
+     - 238
+   * - Parser engine
+     - 372
+     - Stateful ALU
+     - 566
+   * - Selector
+     - 120
+     - Stage decode
+     - 328
+   * - Ternary block
+     - 144
+     - VLIW action unit
+     - 203
 
 Hold is repaired before routing on the wire estimate of the global route,
 which on some RAM pins is twice the routed delay. After detailed routing the
 route script therefore extracts the wires and checks hold at both corners.
 Only where hold misses does it repair hold on the routed wires and route the
-touched nets again. An earlier layout of the exact match needed 47 buffers in
-one round, and the current one needed none (7.1 ps on the routed wires).
+touched nets again. In the current layouts only the digest missed hold on the
+routed wires, by 0.1 ps, and one round of 187 buffers left it at 10.3 ps.
 
 The tiles of the counters are placed so that each pin edge has an M3 track
 4 nm outside it and the nearest M5 track at least 7 nm outside
@@ -721,11 +911,11 @@ placement put alternate columns out of step with the M3 tracks, and the router
 then left thousands of spacing violations at those edges.
 
 Most of the growth from the synthesized to the routed cell count is hold
-buffers. The clock trees of the RAM units reach 83 to 258 ps at the fast
+buffers. The clock trees of the RAM units reach 80 to 377 ps at the fast
 corner, against the 46 ps tree behind the input budget of 80 ps, and hold
-carries the full clock uncertainty of 50 ps, so short paths are padded. Hold
-buffers are 8,675 of the 28,664 cells of the stateful ALU and 66,548 of the
-126,572 cells of the parser engine. Pins use every track of M4 to M7, because
+carries the full clock uncertainty of 50 ps, so short paths are padded. The
+flow counts 13,525 timing repair buffers in the stateful ALU (30,094 cells)
+and 85,266 in the parser engine (122,638 cells). Pins use every track of M4 to M7, because
 each unit carries the PHV at its ports. The stage decode has about 24,000 pins
 and no registers, and it is placed at 2 percent utilization so that its pins
 fit.
@@ -746,14 +936,9 @@ decode is left out because it has no bench of its own. A unit laid out at
 reduced sizes runs its bench at those sizes, and the test plan lists what each
 reduced bench leaves out.
 
-``make gate`` ran on the netlists of the clean-clone ``make pnr`` of commit
-3481f4b (216 s). Twelve runs passed there. The exact-match and ternary benches
-failed, because the benches of that clone predate the region register. With
-the current bench the ternary netlist passes under the same gate rule. The units laid out again since ran on their new netlists, each with its
-rule of ``make gate``. The selector (``build/gate/gate_pzl_select.rc``) and
-the exact match passed on commit 18f87b6, and both admission builds passed on
-commit 0299c9d. Taken together, 15 routed units pass their benches, and the
-control unit passes its reset bench.
+``make gate`` ran on the routed netlists of the layouts above (commit
+8418f66) with six jobs and passed 16 of 16 runs in 162 s: the 15 routed units
+under their own benches and the reset bench of the control unit.
 
 .. list-table::
    :header-rows: 1
@@ -836,7 +1021,8 @@ The test passes only with every control output known after reset.
      - 151 s
 
 ``make gate-top`` now runs ``top_l2l3_ci`` with the netlist in stage 5 by
-default. The synthesized ingress admission row is from an earlier run and was
+default. It has not run on the stage or egress admission netlists of commit
+8418f66, whose synthesis and layout time the reset. The synthesized ingress admission row is from an earlier run and was
 not repeated on the admission's current RTL, whose changes are names and a
 type. The whole block at gate level, about 18 million cells, has not been
 simulated.
@@ -1064,26 +1250,28 @@ Timing and layout
 -----------------
 
 - The input budget covers the 46 ps clock tree of the control unit, but the
-  trees of the RAM units reach 83 to 258 ps at the fast corner and hold
+  trees of the RAM units reach 80 to 377 ps at the fast corner and hold
   carries the full 50 ps uncertainty. Their short paths are therefore still
-  padded with hold buffers, and the parser engine meets hold with 66,548 of
-  them, about half its cells.
+  padded with hold buffers, and the flow counts 85,266 timing repair buffers
+  among the 122,638 cells of the parser engine.
 - The largest hold time of a RAM pin in the digest is 50 ps, beyond the 14 ps
   that the output budget assumes. This matters only where a port of another
   unit feeds such a pin directly.
 - The synthesis margins are thin. The meter alone has 1 ps on its refill path,
-  the parse entry store 2 ps and stages 1 to 11 9 ps inside a stateful ALU.
-  The rest of the ingress top has 5.4 ps and the rest of the egress top
-  0.6 ps, both from a parser engine output into the tail register of the
-  parser. Synthesis takes that output to arrive at 0.4 of the period, and it
+  the parse entry store 4 ps, stage 0 7 ps and stages 1 to 11 2 ps within the
+  token count of a meter. The rest of each top has 2 ps, from a parser engine
+  output into the tail register of the parser. Synthesis takes that output to arrive at 0.4 of the period, and it
   leaves a register at about 192 ps.
-- The ingress build of the admission synthesizes to 17,043 cells, where
-  release 1.0 gave 17,041, because its record is now formed through the part
-  shared by both directions. Its routed netlist is proved equal to the
-  current RTL, and the rest of the ingress top gives the same cell and
-  register counts as before.
+- The ingress build of the admission synthesizes to 17,049 cells, where
+  release 1.0 gave 17,041. Its record is now formed through the part shared
+  by both directions (17,043 cells), and the timed reset adds 6 more. Its
+  routed netlist is proved equal to the current RTL.
 - The stage-to-stage figure uses no placed wires. The 200 ps allowance stands
   for them.
+- The reset is timed in each unit's layout from its own port. Its path from
+  the block's port to the units of twelve stages is timed only by the
+  estimates of synthesis for each top and for the stage, not on a layout of
+  the whole block.
 - The region select of the ternary block (a multiplexer on the bank of the
   lookup for each of the 256 entries and an AND into the match vector) sits
   in the first clock of the encoder. It is synthesized at full size but laid
