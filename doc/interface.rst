@@ -117,6 +117,12 @@ Ports
      - 1
      - level interrupt, ``ERR_STATUS & IRQ_EN`` not zero
 
+The block leaves a fifth of the period (555.6 ps) to the logic outside it on
+every port. An input, ``i_rst_n`` included, must settle no later than
+555.6 ps after the rising edge of ``i_clk`` and change no earlier than 80 ps
+after it. An output is settled 555.6 ps before the next rising edge and holds
+for at least 62 ps after it.
+
 Header input
 ============
 

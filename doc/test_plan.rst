@@ -69,6 +69,15 @@ seen.
    * - ``top_reset``, ``top_reset_2state``
      - reset in mid-traffic with the TM model left running, outputs low in
        reset, an access on each port in the first clock after reset
+   * - ``top_reset_ring``
+     - a reset of one clock at power-up, then for each unit on the ring a
+       write and a read each met by a reset of one clock in the clock in
+       which the access is at that unit (and for some units the clock before
+       or after); every ready and valid low in each reset clock, no stale
+       response, the register at its reset value, then written and read back
+       in the first clock after the reset with the ring's response clocks,
+       and ``CREDITS`` equal to the credits granted after the reset;
+       4,770 clocks with no wait for initialization
    * - ``top_flip``
      - flips under traffic followed at once by shadow writes; every packet
        all old or all new
@@ -1111,7 +1120,8 @@ change to the RTL of a stage or the parser.
 ``top_digest_drops``, ``top_digest_head``, ``top_reentry``,
 ``top_reentry_clear``, ``top_clear_lost``, ``top_spec_timing``,
 ``top_spec_rules``, ``top_held_release`` and ``top_ternary_edges`` are in the
-full list only. Each takes 55 to 151 s of processor time, of which the
+full list only, and so are ``top_reset_ring_sva`` and the same sequence on the
+egress bench, ``top_egress_reset_ring``. Each takes 55 to 151 s of processor time, of which the
 initialization alone is about 55 s, so they are kept out of the CI list.
 
 A CI-length variant is the same test and seed with less traffic or fewer
@@ -2129,25 +2139,34 @@ simulation.
 Coverage
 ========
 
-``make coverage`` runs the CI list (``CI_TESTS`` in ``dv/tests.mk``, or where
-none is defined every unit bench and each top-level test at its first seed) in
-Verilator, all but its checker-bound copy ``top_l2l3_ci_sva``, with line and
-branch coverage of ``rtl/`` and the cover points below. It merges the runs and
-prints line and branch coverage per file, per unit (folder of ``rtl/``) and in
-total, then every cover point with its hit count. It fails if either total is
-below 90 %, if a cover point is never hit or is missing from the data, or if a
-test fails that is not listed in ``dv/known_failing.txt`` or
-``dv/vl_known_failing.txt``. The simulation models of the RAM macros are left
-out of the figures. A line or branch point counts as hit when any instance in
-any test hit it.
+``make coverage`` runs the coverage list (``COV_TESTS`` in ``dv/tests.mk``)
+in Verilator, with line and branch coverage of ``rtl/`` and the cover points
+below. The list holds every unit bench and eleven top-level tests of the CI
+list: ``top_l2l3_ci``, ``top_stateful_idle``, ``top_table_meet``,
+``top_deep_parse_ci``, ``top_salu_ctrl_race``, ``top_flip``,
+``top_tm_backpressure``, ``top_table_update``, ``top_counters_meters``,
+``top_ternary_flip_ci`` and ``top_system``, which also builds the egress top.
+It merges the runs and prints line and branch coverage per file, per unit
+(folder of ``rtl/``) and in total, then every cover point with its hit count.
+It fails if either total is below 90 %, if a cover point is never hit or is
+missing from the data, or if a test fails that is not listed in
+``dv/known_failing.txt`` or ``dv/vl_known_failing.txt``. The simulation models
+of the RAM macros are left out of the figures. A line or branch point counts
+as hit when any instance in any test hit it.
 
-``top_l2l3_ci_sva`` is left out of the coverage run because it adds no
-point: it runs the same lines of ``rtl/`` as ``top_l2l3_ci``, its checkers
-sit in ``dv/``, where no coverage is counted, and the cover points are bound
-into both builds. It still runs in ``make test`` in the simulator. Its
-top-level build alone took about 570 s of processor time in a two-core
-coverage run, a tenth of that run. ``make coverage VL_TESTS=top_l2l3_ci_sva``
-runs it in Verilator.
+The eleven tests were chosen from a coverage run of the whole CI list (all but
+its checker-bound copy) on commit 0e134fd: they hit every line, branch and
+cover point that the 71 runs of that list hit together (2,409 of 2,424 lines
+and 618 of 625 branches after the exclusions, and all 36 cover points, each
+at least nine times), so the other top-level runs added no point. Their runs
+take about a quarter of the processor time of the whole list in Verilator,
+and the egress bench is not built. ``top_reset_traffic_ci`` alone took 1,075 s
+of processor time in that run, on a loaded machine, and was stopped by the
+wall-clock limit of 1,800 s. The rest of the CI list runs in Verilator in
+``make vl-test`` (``VL_TESTS``, which ``make vl-test VL_TESTS="..."`` narrows),
+outside CI. When the RTL or a test of the list changes, a run of ``make
+coverage COV_TESTS="$(VL_TESTS)"``, merged per test, shows again whether the
+list still hits every point of the whole list.
 
 Every exclusion is a line range, or one branch arm on it, in
 ``dv/coverage_exclusions.txt`` with its reason. Only code that no legal
