@@ -15,5 +15,5 @@ dv/tests/pzl_test_prog.sv
 dv/tests/pzl_test_prog_match.sv
 dv/tests/pzl_test_prog_stateful.sv
 dv/tests/pzl_test_prog_select.sv
-dv/tests/pzl_test.sv
+dv/tests/pzl_egress_test.sv
 dv/tb/tb_egress.sv

@@ -200,7 +200,7 @@ module tb;
       .i_rst_n(rst_n)
   );
 
-  pzl_test u_test ();
+  pzl_egress_test u_test ();
 
   // reset of the block, released before the next edge so that clock is the first after reset
   task automatic block_reset(input int unsigned clocks, input bit first_clock_credit = 1'b0);

@@ -1,5 +1,3 @@
-pzl_test_prog_match u_mprog ();
-
 typedef bit [PHV_BITS-1:0] phv_bits_t;
 typedef bit [NUM_CONT-1:0] phv_valid_t;
 typedef int unsigned sel_list_t[$];

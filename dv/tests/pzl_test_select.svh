@@ -1,14 +1,3 @@
-pzl_test_prog_select u_selprog ();
-
-pzl_tb_flow_mon u_flow (
-    .i_clk  (tb.clk),
-    .i_rst_n(tb.rst_n),
-    .i_cycle(tb.cycle),
-    .i_valid(tb.tm_valid),
-    .i_hdr  (tb.tm_hdr),
-    .i_meta (tb.tm_meta)
-);
-
 localparam int unsigned SEL_FEED_DEPTH = 4;
 localparam int unsigned SEL_SETTLE_LIMIT = 20000;
 localparam int unsigned SEL_MISS_CODE = 16'hFFFF;

@@ -1,5 +1,3 @@
-pzl_test_prog_stateful u_sprog ();
-
 localparam int unsigned SALU_OPERANDS = 8;
 localparam int unsigned SALU_OPERAND_LIST[SALU_OPERANDS] = '{
     B_BASE + 0,
@@ -11,7 +9,6 @@ localparam int unsigned SALU_OPERAND_LIST[SALU_OPERANDS] = '{
     H_BASE + 10,
     H_BASE + 93
 };
-localparam int unsigned RES_IDX_MAX = (1 << RES_IDX_W) - 1;
 
 // reset, the parse graph and the deparser of the stateful programs
 task automatic stateful_start(input int unsigned gap_pct = 0);
