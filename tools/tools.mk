@@ -28,8 +28,16 @@ SIM_SHORT_CLOCKS ?= 17000
 SIM_SHORT_CPU ?= 90
 SIM_SHORT_TESTS := $(shell awk -v clocks=$(SIM_SHORT_CLOCKS) -v cpu=$(SIM_SHORT_CPU) \
   '$$4 > 0 && $$4 <= clocks && $$2 <= cpu { print $$1 }' $(dir $(lastword $(MAKEFILE_LIST)))../dv/test_cost.txt)
+# The egress and system tests build on the simulation thread whatever their length.
+# Measured in pairs side by side, top_egress_reset took 111 s and 142 s at 1.0 GB against
+# 173 s at 1.5 GB with the second thread (and 220 s against 457 s at 3.9 GB on a machine
+# at a load of 15 to 20), top_egress 187 s and 190 s at 1.1 and 1.3 GB against 233 s and
+# 203 s at 1.3 and 1.9 GB, and top_system 235 s and 260 s at 2.0 and 2.1 GB against 334 s
+# and 350 s at 3.1 and 3.6 GB. top_egress_reset_2state came out even (118 s and 133 s
+# against 168 s and 133 s, with a higher peak), so it keeps the second thread.
+SIM_ALONE_TESTS ?= top_egress top_egress_reset top_system
 sim_build_threads = $(or $(SIM_BUILD_THREADS),$(if $(filter 1,$(SIM_FIRST_ERROR)),0,$(if $(filter \
-  $(SIM_SHORT_TESTS),$(1)),0,$(SIM_THREADS))))
+  $(SIM_SHORT_TESTS) $(SIM_ALONE_TESTS),$(1)),0,$(SIM_THREADS))))
 # The cover points are counted in the Verilator coverage run; in these runs they cost
 # about 15 % of a top-level test's processor time, so they are dropped (--no-cover).
 SIM_RUN = $(SIM_TOOL) sim --timescale 1ns/1ps --threads $(SIM_THREADS) --build-threads $(call sim_build_threads,$(5)) \
