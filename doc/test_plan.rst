@@ -557,8 +557,11 @@ Egress tests
 ============
 
 The egress tests run ``pzl_egress_top`` in a bench of its own with the same
-bus models, scoreboard and test module as the ingress bench. The header source
-also drives the TM's fields, and the model runs its egress admission.
+bus models and scoreboard as the ingress bench. Its test module,
+``pzl_egress_test``, holds only the egress tests and shares the common part of
+``pzl_test`` (start, drain, the final checks and the program modules) through
+an include file. The header source also drives the TM's fields, and the model
+runs its egress admission.
 
 With the pipeline core and the egress in the RTL, every test of the full list
 has passed, in parts: the CI list in the CI runs, 50 more in three lists given
@@ -631,23 +634,23 @@ One ``top_egress`` run cost:
      - Peak memory
      - Make target
    * - the simulator
-     - 37,968
-     - 124 s
-     - 149 s
-     - 1.65 GB
+     - 38,104
+     - 167 s
+     - 168 s
+     - 1.15 GB
      - ``make run-one T=top_egress``
    * - Verilator
-     - 38,011
-     - 163 s
-     - 162 s
+     - 38,124
+     - 194 s
+     - 194 s
      - 0.06 GB
      - ``make vl-test VL_TESTS=top_egress``
 
 The simulator's figures include its compilation of the bench, and Verilator's
-are the run alone. Verilator's first build of the egress bench and this run
-took 1,103 s of wall time and 1,020 s of processor time together, with a peak
-of 1.80 GB, on a machine loaded by other work. About 11,900 of the clocks pass before the first header, in the
-initialization and the loading of the program.
+are the run alone. Verilator's build of the egress bench, with every block
+from ccache, took 289 s of processor time and peaked at 0.79 GB. About 11,870
+of the clocks pass before the first header, in the initialization and the
+loading of the program.
 
 System test
 ===========
@@ -804,9 +807,9 @@ One ``top_system`` run at 300 packets cost:
      - Make target
    * - the simulator
      - 12,619
-     - 168 s
-     - 161 s
-     - 3.75 GB
+     - 232 s
+     - 232 s
+     - 1.98 GB
      - ``make run-one T=top_system``
    * - Verilator
      - 12,563
@@ -815,9 +818,10 @@ One ``top_system`` run at 300 packets cost:
      - 0.08 GB
      - ``make vl-test VL_TESTS=top_system``
 
-The simulator's figures include its compilation of the bench, and its
-processor time was 161 s to 216 s and its peak memory 2.99 to 3.83 GB in
-runs of the same test beside other work. The bench before the tables in
+The simulator's figures include its compilation of the bench, on the
+simulation thread alone. Beside other work the run took 232 s to 260 s of
+processor time and peaked at 1.98 to 2.09 GB, against 287 s to 350 s and 3.07
+to 3.62 GB with the simulator's second thread. The bench before the tables in
 several stages, the table changes, the bad headers and the digests took
 11,204 clocks and 168 s of processor time in a run on the same machine.
 Verilator's figures are the run alone. Its first build of the bench took 923 s
@@ -1319,9 +1323,9 @@ otherwise. Processor time is user and system time.
      - 988 s
      - 1.39 GB
    * - Verilator egress bench build, every block from ccache
-     - 403 s
-     - its test module holds the sequences of every ingress test, 8.2 MB of
-       its 20.5 MB of C++
+     - 289 s
+     - 10.9 MB of C++, peak 0.79 GB; its test module holds the egress
+       tests only
    * - Verilator runtime, compiled by a unit build without ccache
      - 24 s
      - the same in every unit build; a top-level build compiles its own
@@ -2181,7 +2185,9 @@ because every file costs the compiler about half a second before its first
 line. The test sequences of the top level (the files of ``pzl_test`` other
 than its classes) run once and are compiled without optimization
 (``VL_TEST_OPT``, set in ``dv/vl_test_opt.mk``). Neither setting changes the
-model that Verilator writes, its coverage points or its assertions. ``make vl-test-cost`` writes the processor time and peak memory
+model that Verilator writes, its coverage points or its assertions. Verilator
+inlines the egress bench's smaller test module, so its sequences are compiled
+with the rest. ``make vl-test-cost`` writes the processor time and peak memory
 of each test of the last coverage run to ``dv/vl_test_cost.txt``, and the
 runs are handed to make longest first by it.
 
