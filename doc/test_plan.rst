@@ -1250,9 +1250,11 @@ CI run time
 ``.ci/run`` runs the test command once, and its six targets share one pool of
 jobs (``dv/pool.py``). Make runs as many jobs at once as the cores the process
 may use. A job starts only when the memory it is expected to need fits beside
-that of the running jobs, within the memory free when make started, less
-1 GB. A test is expected to need its peak in ``dv/test_cost.txt`` or
-``dv/vl_test_cost.txt`` and a fifth more, a top-level Verilator build 2.4 GB,
+that of the running jobs and of every job that waits ahead of it, within the
+memory free when make started, less 1 GB, so that smaller jobs never keep a
+large one such as the top-level Verilator build waiting. A test in the simulator is expected to need its peak in
+``dv/test_cost.txt``, a run in Verilator its peak in ``dv/vl_test_cost.txt``
+and a fifth more, a top-level Verilator build 2.4 GB,
 a unit build 1.2 GB, a lint job 2.5 GB, a formal job its own figure and a
 mutant row 1.5 GB (top level), 1 GB (unit bench) or 4 GB (proof). The jobs of
 all six targets start in one order, the costliest first by the processor time

@@ -3,7 +3,8 @@
 
 Make hands out the cores as jobserver tokens. Memory is held in a ledger: a job
 waits until the memory that it is expected to need fits beside what the running
-jobs hold, within the memory free when make started. A command started under a
+jobs hold and what the jobs waiting ahead of it need, within the memory free when
+make started. A command started under a
 slot runs its own children without asking again.
 
   pool.py run TARGET NAME KB [--cores N] -- COMMAND...   one job, its span recorded
@@ -52,7 +53,10 @@ def alive(pid):
 
 
 class Ledger:
-    """Memory held by running jobs, one line 'pid tag kB' each, under a file lock."""
+    """Memory held by running jobs, one line 'pid tag kB' each, and the jobs waiting for
+    memory, one line 'pid tag kB waiting' each in the order they came, under a file lock.
+    A job starts only when it fits beside the running jobs and every job that waits
+    ahead of it, so a large job is never passed over for good by smaller ones."""
 
     def __init__(self, folder):
         folder.mkdir(parents=True, exist_ok=True)
@@ -64,26 +68,37 @@ class Ledger:
         entries = []
         for line in handle.read().splitlines():
             words = line.split()
-            if len(words) == 3 and alive(int(words[0])):
-                entries.append((int(words[0]), words[1], int(words[2])))
+            if len(words) in (3, 4) and alive(int(words[0])):
+                entries.append((int(words[0]), words[1], int(words[2]), len(words) == 4))
         return entries
 
     def _write(self, handle, entries):
         handle.seek(0)
         handle.truncate()
-        handle.write("".join(f"{pid} {tag} {kb}\n" for pid, tag, kb in entries))
+        handle.write("".join(f"{pid} {tag} {kb}{' waiting' if waiting else ''}\n"
+                             for pid, tag, kb, waiting in entries))
         handle.flush()
 
     def take(self, kb, budget, tag):
         """Wait until kb fits; a job larger than the budget waits until no job holds memory."""
+        me = (os.getpid(), tag)
         while True:
             with open(self.path, "r+") as handle:
                 fcntl.flock(handle, fcntl.LOCK_EX)
                 entries = self._entries(handle)
-                held = sum(entry[2] for entry in entries)
-                if held == 0 or held + kb <= budget:
-                    self._write(handle, entries + [(os.getpid(), tag, kb)])
+                held = sum(e[2] for e in entries if not e[3])
+                ahead = 0
+                for entry in entries:
+                    if entry[3] and (entry[0], entry[1]) == me:
+                        break
+                    if entry[3]:
+                        ahead += entry[2]
+                others = [e for e in entries if (e[0], e[1]) != me]
+                if held == 0 or held + ahead + kb <= budget:
+                    self._write(handle, others + [(me[0], tag, kb, False)])
                     return
+                if len(others) == len(entries):
+                    self._write(handle, entries + [(me[0], tag, kb, True)])
             time.sleep(2)
 
     def give(self, tag):
