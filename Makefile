@@ -87,7 +87,7 @@ help:
 	@echo "make test       the tests of CI_TESTS in dv/tests.mk in the simulator"
 	@echo "make regress    every test of dv/tests.mk: every seed, full lengths, formal checkers bound"
 	@echo "make run-one T=name   one test"
-	@echo "make coverage   the CI list but its checker-bound copy in Verilator, with coverage"
+	@echo "make coverage   the coverage list (COV_TESTS in dv/tests.mk) in Verilator, with coverage"
 	@echo "make vl-test    the CI list in Verilator without coverage"
 	@echo "make synth      synthesis of $(SYNTH_UNITS) and the rest of each top, with equivalence checks"
 	@echo "make synth-unit U=module   one module alone, with its equivalence check"

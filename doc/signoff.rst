@@ -71,7 +71,7 @@ Make targets
 ============
 
 The test command is ``make lint elab test coverage formal mutants``, and
-``.ci/run`` runs its targets one after another. The other targets run outside
+``.ci/run`` runs its targets in one pool of jobs. The other targets run outside
 CI. The tools behind each target are named in ``tools/README.rst``.
 
 .. list-table::

@@ -126,16 +126,16 @@ full, with the RTL it ran on.
 | Selector resilience at full rate | each flow moves only as the procedure allows, at most once a step | 9 steps moving 17, 0, 28, 0, 11, 16, 16, 14 and 0 flows, each as the test's tables give, none twice; 7,680 clocks with a header offered in each, not ready only for the 49 control slots | `make test` (`top_l2l3_ci`) |
 | Selector choice rule | every valid and live combination | 52,864 lookups a seed, 0 mismatches | `make test` (`select`, `select_s2`) |
 | Parser commits under traffic | whole entries | 2,256, all whole | `make regress` (`top_parser_rewrite`) |
-| Stage 0 slack | met | 19 ps | `make synth` (stage step) |
-| Stages 1 to 11 slack | met | 6.7 ps | `make synth` (stage-1 step) |
-| Stage-to-stage path | one period less 200 ps | 1,565.5 ps to spare | `make boundary-timing` |
-| Parser engine slack | met | 8 ps | `make synth` |
-| Parser entry store slack | met | 2.1 ps | `make synth` |
-| Rest of ingress top slack | met | 5.4 ps | `make synth` (`pzl_top` step) |
-| Rest of egress top slack | met | 0.6 ps | `make synth` (`pzl_egress_top` step) |
-| SALU, meters, counters, ternary block, selector slack | met | 20, 1, 24, 101, 197 ps | `make synth-unit U=...` |
-| Layout, both corners | every unit | 16 of 16 units | `make pnr` |
-| Gate level | units, one top-level test | all pass | `make gate`, `make gate-top` |
+| Stage 0 slack | met | 7 ps | `make synth` (stage step) |
+| Stages 1 to 11 slack | met | 2 ps | `make synth` (stage-1 step) |
+| Stage-to-stage path | 200 ps of slack through the join | 1,441.7 ps | `make boundary-timing` |
+| Parser engine slack | met | 27 ps | `make synth` |
+| Parser entry store slack | met | 4 ps | `make synth` |
+| Rest of ingress top slack | met | 2 ps | `make synth` (`pzl_top` step) |
+| Rest of egress top slack | met | 2 ps | `make synth` (`pzl_egress_top` step) |
+| SALU, meters, counters, ternary block, selector slack | met | 20, 1, 24, 101, 197 ps, with the reset untimed (not run again) | `make synth-unit U=...` |
+| Layout, both corners, the reset timed | every unit | 16 of 16 units | `make pnr` |
+| Gate level | units, one top-level test | 16 of 16 units pass; the top-level run not repeated on the new netlists | `make gate`, `make gate-top` |
 | Formal proofs | every property | 13 of 13 jobs | `make formal` |
 | Line, branch coverage | 90 % | 99.4 %, 98.8 % on release 1.1; release 1.2 in the unfinished CI run | `make coverage` |
 | Cover points | every point | 29 of 29 on release 1.1; the selector's 7 points in the unfinished CI run | `make coverage` |
