@@ -446,10 +446,16 @@ formal: formal-jobs
 formal:
 	@rc=$$(cat $(BUILD)/formal.rc); $(POOL_DONE) formal $$rc; exit $$rc
 
+# The formal and mutant runners take make's free slots for their own jobs, which would
+# otherwise keep make's jobs, such as the top-level Verilator build, waiting until the
+# runners end. Each runner keeps to a share of the cores.
+FORMAL_CORES ?= $(shell echo $$(( $(NPROC) >= 4 ? $(NPROC) / 4 : 1 )))
+MUTANT_CORES ?= $(shell echo $$(( $(NPROC) >= 2 ? $(NPROC) / 2 : 1 )))
+
 formal-jobs:
 	@rm -rf $(BUILD)/formal $(BUILD)/formal.rc
 	@rc=0; test -n "$(FORMAL_JOBS)" || { echo "formal: no SymbiYosys jobs in formal/"; rc=1; }; \
-	  [[ $$rc -ne 0 ]] || $(POOL_RUN) formal jobs 0 --share -- python3 formal/run.py --out $(BUILD)/formal \
+	  [[ $$rc -ne 0 ]] || POOL_SHARE_CORES=$(FORMAL_CORES) $(POOL_RUN) formal jobs 0 --share -- python3 formal/run.py --out $(BUILD)/formal \
 	  --job-mem-mb $(FORMAL_JOB_MEM_MB) --known dv/known_failing.txt $(FORMAL_JOBS) || rc=$$?; \
 	  echo $$rc > $(BUILD)/formal.rc
 
@@ -462,7 +468,7 @@ mutants:
 mutant-rows:
 	@rm -f $(BUILD)/mutants.rc
 	@rc=0; test -f dv/mutants/run.py || { echo "mutants: no mutant runner (dv/mutants/run.py)"; rc=1; }; \
-	  [[ $$rc -ne 0 ]] || $(POOL_RUN) mutants rows 0 --share -- python3 dv/mutants/run.py --build $(BUILD) $(MUTANTS) || rc=$$?; \
+	  [[ $$rc -ne 0 ]] || POOL_SHARE_CORES=$(MUTANT_CORES) $(POOL_RUN) mutants rows 0 --share -- python3 dv/mutants/run.py --build $(BUILD) $(MUTANTS) || rc=$$?; \
 	  echo $$rc > $(BUILD)/mutants.rc
 
 # The jobs of every target given, the costliest first by processor seconds. The lint jobs

@@ -1261,7 +1261,9 @@ all six targets start in one order, the costliest first by the processor time
 of their last run. A Verilator build counts as its estimate plus the longest
 run that waits on it, so the top-level build starts first. The formal and
 mutant runners are one job each, and each job that they start takes a further
-slot from make. The targets therefore overlap, and no target ends with a few
+slot from make, up to a quarter of the cores for the formal jobs and half of
+them for the mutant rows (at least one each), so that make's own jobs always
+find slots. The targets therefore overlap, and no target ends with a few
 long jobs on an otherwise idle machine. Each target's summary follows the last
 job of the pool and gives the target's wall time, from the start of its first
 job to the end of its last plus the summary itself, and the processor time of

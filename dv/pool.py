@@ -163,6 +163,9 @@ class Share:
 
     def __init__(self):
         self.cores = len(os.sched_getaffinity(0))
+        # a runner may keep its jobs to a share of the cores (POOL_SHARE_CORES), so that
+        # make's own jobs, such as the top-level Verilator build, still find free slots
+        self.limit = max(1, int(os.environ.get("POOL_SHARE_CORES", self.cores)))
         self.tokens = Tokens()
         self.own_free = True
         self.busy = 0
@@ -176,10 +179,10 @@ class Share:
         token, so that no slot stands idle behind a job that needs two."""
         own = False
         extra = []
-        if self.tokens.fd is None:
-            with self.lock:
-                self.lock.wait_for(lambda: self.busy == 0 or self.busy + cores <= self.cores)
-                self.busy += cores
+        limit = self.limit if self.tokens.fd is not None else min(self.limit, self.cores)
+        with self.lock:
+            self.lock.wait_for(lambda: self.busy == 0 or self.busy + cores <= limit)
+            self.busy += cores
         while self.tokens.fd is not None and own + len(extra) < cores:
             with self.lock:
                 if not own and self.own_free:
@@ -201,8 +204,7 @@ class Share:
         for token in extra:
             os.write(self.tokens.fd, token)
         with self.lock:
-            if self.tokens.fd is None:
-                self.busy -= cores
+            self.busy -= cores
             if own:
                 self.own_free = True
             self.lock.notify_all()
