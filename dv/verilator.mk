@@ -139,6 +139,18 @@ $(COV_DIR)/bin/%/sim: SHELL = python3 dv/pool.py shell coverage build-$* $(call 
 
 # coverage is counted in the design only; the block wrappers that Verilator writes into
 # the build folder are left out too
+# The small inputs of every build are written when make reads this file. Made by rules,
+# they would still be in flight when make first reached the builds, and make would then
+# start every later job of the pool ahead of the builds.
+VL_INPUT_GOALS := coverage vl-test vl-build
+ifneq ($(filter $(VL_INPUT_GOALS),$(MAKECMDGOALS)),)
+  $(shell mkdir -p $(COV_DIR) && printf '%s\n' '`verilator_config' 'coverage_off -file "dv/*"' \
+    'coverage_off -file "$(COV_DIR)/*"' > $(COV_DIR)/coverage_off.vlt)
+  $(shell { echo '`verilator_config'; for m in $(VL_HIER_BLOCKS); do echo "hier_block -module \"$$m\""; \
+    done; } > $(BUILD)/vl_hier.vlt)
+  $(shell echo '// no type parameters' > $(BUILD)/vl_hier_params.sv)
+endif
+
 $(COV_DIR)/coverage_off.vlt:
 	@mkdir -p $(@D)
 	@printf '%s\n' '`verilator_config' 'coverage_off -file "dv/*"' 'coverage_off -file "$(COV_DIR)/*"' > $@
