@@ -32,9 +32,9 @@ only where the sections below say.
      - Result
    * - CI
      - ``make lint elab test coverage formal mutants`` (``.ci/run``)
-     - a clean clone of commit a78c502 on eight cores (see `CI runs`_)
-     - lint, elab, test (74 passed) and formal (13 of 13) passed; coverage
-       and mutants were still running after 45 minutes
+     - a clean clone of commit 9768507 on eight cores (see `CI runs`_)
+     - every target passed in 2,676 s: test 75 of 75, coverage 49 of 49 runs,
+       formal 13 of 13, mutants 118 rows
    * - Full test list
      - ``make regress``
      - not in full on the current RTL (see `Full test list`_)
@@ -233,68 +233,78 @@ and the requirements aim at half an hour. It is 105 minutes on two cores.
      - Make target
    * - Eight cores
      - 45 minutes
-     - Missed. A clean clone of commit a78c502, run as CI runs it (empty
-       ``HOME``, eight cores) from 04:42, passed its test target (74 of 74)
-       in 33 minutes and formal (13 of 13 proved, 1,342 s of processor time)
-       beside it. After 45 minutes coverage had passed its unit runs and was
-       building the top level, and 21 of the 118 mutant rows had ended (13
-       killed, 8 proved equivalent). The whole run had not ended when this
-       record was written. Gate-level and layout runs of other work shared
-       the machine for its first minutes. The run of release 1.1 took 61
-       minutes (3,638 s), and the run at the landing of commit d8af527 32
-       minutes.
+     - Met. 2,676 s (44.6 minutes) from a clean clone of commit 9768507, run
+       as CI runs it (empty ``HOME``, ``CI=true``, eight cores, nothing else
+       running). Release 1.1 took 61 minutes (3,638 s).
      - ``.ci/run``
    * - Two cores
      - 105 minutes
-     - Not measured on release 1.2. Release 1.1: 102 minutes (6,095 s) from a clean clone of commit 11e1058 under
-       ``taskset -c 0,1`` with an empty ``HOME`` and nothing else running.
-       An earlier run of commit 23037e6, beside other work and with longer CI
-       variants, took 131 minutes. Release 1.0 took 96 minutes (5,771 s).
+     - Not measured on release 1.2. A two-core run of commit 75afdbe, beside
+       synthesis and layout on the other six cores, was stopped after 60
+       minutes, when its mutant target (4,211 s of processor time) and 7 of
+       its 75 tests had ended. Release 1.1 took 102 minutes (6,095 s) under
+       ``taskset -c 0,1`` with nothing else running.
      - ``.ci/run`` under ``taskset -c 0,1``
 
-The targets of the test command now share one pool of jobs (see the test
-plan, CI run time). A job that waits for memory holds its job slot, so in the
-run of commit a78c502 coverage started its top-level build only when the
-tests had ended, and the targets overlapped less than the pool intends. The
-selector added about 12,000 clocks to ``top_l2l3_ci`` and ``top_l2l3_ci_sva``
-(76 to 84 s of processor time in the simulator each, 46 to 140 s in
-Verilator), about 17,000 clocks to ``top_random_program_ci_s3``, the two
-``select`` benches (1 s each), one formal job (10 to 20 s) and ten mutant rows
-(3 s each on the selector bench, 72 to 278 s on ``top_l2l3_ci``). The
-two-core run of commit 11e1058, before the selector, took the times below.
+The eight-core run took the times below. Each target's time runs from the
+start of its first job to the end of its last, and the targets overlap in one
+pool of jobs. The processor times are those of a loaded machine: with eight
+jobs at once a top-level test took two to three times the processor time of a
+run alone (``top_reset`` 294 s against 79 s), so the sum is no measure of a
+two-core run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 20 55
+   :widths: 25 15 20 40
 
    * - Target
      - Time
+     - Processor time
      - Result
    * - ``make lint``
-     - 206 s
+     - 358 s
+     - 576 s
      - passed
    * - ``make elab``
-     - 7 s
+     - 10 s
+     - 16 s
      - passed
    * - ``make test``
-     - 1,404 s
-     - 72 passed
+     - 2,231 s
+     - 7,650 s
+     - 75 passed
    * - ``make coverage``
-     - 2,715 s
-     - 71 passed, with the figures of `Coverage`_
+     - 2,675 s
+     - 5,751 s
+     - 49 runs passed, with the figures of `Coverage`_
    * - ``make formal``
-     - 240 s
-     - 12 of 12 proved
+     - 1,223 s
+     - 808 s
+     - 13 of 13 proved
    * - ``make mutants``
-     - 1,523 s
+     - 2,107 s
+     - 4,364 s
      - the figures of `Mutants`_
+
+Against release 1.1, coverage runs the eleven top-level tests of its own list
+instead of the whole CI list and builds no egress bench, 24 mutant rows run
+on the ``exact`` bench instead of a top-level test, the egress bench compiles
+the egress tests only, and the job pool starts the top-level Verilator build
+first and keeps the formal and mutant runners to a share of the cores. The
+longest chain is the top-level Verilator build (931 s), the system bench's
+build behind it and the coverage run of ``top_system``. ``top_reset_ring``
+added 40 s of processor time to the simulator's share alone, and the selector
+of release 1.2 about 12,000 clocks to ``top_l2l3_ci`` and ``top_l2l3_ci_sva``.
 
 Full test list
 ==============
 
-``make regress`` was not run in full on the RTL of release 1.2. A run on
-commit bbc84fd, whose RTL is the current one, was stopped for time after 9 of
-its 166 tests, all of which passed: ``select``, ``select_s2``,
+``make regress`` was not run in full on the RTL of release 1.2. Since commit
+bbc84fd the RTL has changed only in assertion code (the ring, region and
+gateway checks that a one-clock reset tripped), and of the full list only
+``top_reset_ring_sva`` and ``top_egress_reset_ring``, both passing, and the
+CI list ran on the current RTL. A run on commit bbc84fd was stopped for time
+after 9 of its 166 tests, all of which passed: ``select``, ``select_s2``,
 ``top_digest_head``, ``top_digest_head_sva``, ``top_egress_reset``,
 ``top_egress_reset_2state``, ``top_held_release``, ``top_held_release_sva``
 and ``top_live_timing``. The full-list tests of the selector passed alone on
@@ -1085,9 +1095,13 @@ with each property.
 Coverage
 ========
 
-``make coverage`` ran in the clean-clone two-core CI run of commit 11e1058.
-It merged the 71 runs of the CI list in Verilator (all but the checker-bound
-copy), the egress tests among them, and every run passed.
+``make coverage`` ran in the clean-clone eight-core CI run of commit 9768507.
+It merged the 49 runs of the coverage list (every unit bench and eleven
+top-level tests, see the test plan), and every run passed. A run of the whole
+CI list in Verilator on commit 0e134fd hit the same points: 2,409 of 2,424
+lines, 618 of 625 branches and every cover point, with ``top_reset_traffic_ci``
+stopped by the wall-clock limit on a loaded machine and
+``top_random_program_ci_s3`` failing as listed in ``dv/vl_known_failing.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1098,16 +1112,16 @@ copy), the egress tests among them, and every run passed.
      - Measured
    * - Lines of ``rtl/``
      - 90 %
-     - 2,308 of 2,323 (99.4 %)
+     - 2,414 of 2,429 (99.4 %)
    * - Branches of ``rtl/``
      - 90 %
-     - 598 of 605 (98.8 %)
+     - 620 of 627 (98.9 %)
    * - Cover points of the test plan
      - every point hit
-     - 29 of 29 hit
+     - 36 of 36 hit, each at least 9 times
    * - Lowest units
      - 90 %
-     - ``mem`` branches 94.4 %, ``stage`` lines 98.9 %
+     - ``mem`` branches 94.4 %, ``stage`` lines 99.0 %
 
 Three rules of ``dv/coverage_exclusions.txt`` exclude 49 lines and branches.
 They cover elaboration-time functions and one branch whose test is constant
@@ -1123,8 +1137,8 @@ any run. Each was applied to a copy of the tree and killed: M110 to M114 on
 commit d129441 in ``select`` within 3 s each, by the selector's own
 assertions, and M115 to M119 on commit 23284b3 in ``top_l2l3_ci`` within 72
 to 278 s, by the scoreboard, the control
-port model and an assertion of the stage. The other 108 rows gave the results
-below in the two-core CI run of commit 11e1058.
+port model and an assertion of the stage. All 118 rows gave the results below
+in the eight-core CI run of commit 9768507 (35.1 minutes).
 
 .. list-table::
    :header-rows: 1
@@ -1134,7 +1148,7 @@ below in the two-core CI run of commit 11e1058.
      - Rows
      - Rows named
    * - Killed
-     - 99
+     - 109
      -
    * - Proved equivalent by eqy
      - 8
