@@ -1272,42 +1272,49 @@ its jobs. ``.ci/run`` repeats these lines.
 Where the time goes
 -------------------
 
-The last runs of the whole CI took these times. On two cores every target
-kept both cores busy, so its processor time was about twice its wall time.
+The eight-core run of commit 9768507 and the two-core run of release 1.1
+(commit 11e1058) took these times. On two cores every target kept both cores
+busy, so its processor time was about twice its wall time. On eight cores a
+top-level test took two to three times the processor time of a run alone.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 56
+   :widths: 16 16 14 54
 
    * - Target
-     - Two cores
-     - Eight cores
+     - Eight cores (processor time)
+     - Two cores, release 1.1
      - Largest parts
    * - lint
+     - 358 s (576 s)
      - 206 s
-     - 109 s
      - four Verilator runs with ``-Wall`` of about 2 minutes each
    * - elab
+     - 10 s (16 s)
      - 7 s
-     - 8 s
      -
    * - test
+     - 2,231 s (7,650 s)
      - 1,404 s
-     - 1,013 s
-     - 37 top-level tests, each at least the 8,263 clocks of initialization;
-       ``top_reset_traffic_ci`` took 816 s on eight cores
+     - 38 top-level tests, each at least the 8,263 clocks of initialization
+       but ``top_reset_ring``; ``top_reset_traffic_ci`` took 613 s
    * - coverage
+     - 2,675 s (5,751 s)
      - 2,715 s
-     - 1,662 s
-     - three top-level builds, 22 unit builds, 34 top-level runs
+     - the top-level build (931 s, 1,029 s of processor time), the system
+       bench's build behind it, 22 unit builds and 11 top-level runs
    * - formal
+     - 1,223 s (808 s)
      - 240 s
-     - 130 s
-     - the meter, parser and exact-match jobs
+     - the meter, parser and exact-match jobs, at most a quarter of the cores
    * - mutants
+     - 2,107 s (4,364 s)
      - 1,523 s
-     - 716 s
-     - 23 top-level rows and 8 proofs
+     - the 8 proofs, 2 top-level rows, at most half of the cores
+
+The whole eight-core run took 2,676 s. Its longest chain is the coverage
+target's: the top-level build, the system bench's build behind it, and the
+coverage run of ``top_system``.
 
 The parts below were measured one run at a time or in pairs, on the shared
 eight-core machine at load averages of 7 to 19 unless a figure says
